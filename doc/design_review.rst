@@ -1,0 +1,117 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who
+worked concrete cases through it. Each row is a fault they could show, with its failing
+case, its severity, the fix taken into the design and the test or run that covers it.
+Rows 12 and 13 came from later reviews of the plan and of changes to it. A covering test
+is named only once it exists; "not built yet" marks a row whose feature is still to come.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 6 30 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - PLL alone at BLT 0.001 from a 5 MHz offset with a raw loop delay of several
+       blocks: the mean drive on the integrator changes sign, so the loop drifts away,
+       and from 10 MHz it settles on a false lock near 8 MHz. An FLL hand-off at a few
+       MHz would land in the same band.
+     - high
+     - Delay compensation in lcr_pll, a Smith predictor on the error using the block's
+       sensitivity sum and the corrections issued since the block was rotated, shown in
+       the double-precision block model before the RTL.
+     - ``build/lcr_ref --pll-only --report pullin`` (serial and block); ``make sim
+       TEST=pullin DF_MHZ=5`` and ``DF_MHZ=10``
+   * - 2
+     - BLT 0.001 with a delay of about 150 symbols: phase margin falls from 65 to 41
+       degrees and the noise bandwidth grows 1.7 times, so the variance is 2.3 dB over
+       (12) at BLT 0.001 and 1.0 dB at 0.0005.
+     - high
+     - The same compensation, with gains for the compensated loop.
+     - ``build/lcr_ref --pll-only --report variance``; ``make sim TEST=variance``
+   * - 3
+     - A 20 dB fade over 1,920 blocks while the fast-attack AGC runs: the closed-loop
+       error never reaches the fade depth, so noise goes out at full confidence.
+     - high
+     - Fade detector on the pre-gain power against a slow reference taken at settle and
+       frozen during the fade.
+     - not built yet
+   * - 4
+     - A fade in TRACK that outlasts the holdover limit with the FLL running on noise:
+       the loop can settle at the fs/2 alias, where every decoded bit is inverted and
+       nothing is flagged.
+     - high
+     - FLL frozen in holdover, the limit only marks the frequency stale, f_fll + nu
+       clamped around f_eph, coherence gate on FLL estimates.
+     - not built yet
+   * - 5
+     - A 15 dB fade in TRACK: the lock detector averages noise and counts a false lock
+       loss, or with the loss taken as an edge the loop stays in TRACK unlocked for good.
+     - high
+     - Lock detector, slip estimator and PLL_ACQ timer frozen in holdover, a grace period
+       after fade end, and "unlocked for N slots" taken as a level.
+     - not built yet (the level rule is in lcr_pll)
+   * - 6
+     - TREADY low for 8 clocks: with equal input and output rates the buffer stays full,
+       latency becomes 17, and one-clock stalls every 1,000 beats ratchet into drops.
+     - medium
+     - Output port two beats wide, draining two per transfer while the buffer holds
+       beats, base latency 8.
+     - ``make sim TEST=latency``
+   * - 7
+     - An FLL window end in the same block as a fade: f_fll is cleared while nu is frozen,
+       so the held frequency is wrong.
+     - medium
+     - Hand-off as an atomic request and acknowledge owned by lcr_pll, priority ENABLE,
+       reacquire, fade, hand-off.
+     - not built yet
+   * - 8
+     - Hand-off after 2^12-symbol windows at 10 dB: 3 % of runs hand off above 2.4 MHz,
+       and the last window's update was lost at hand-off.
+     - medium
+     - Final windows of 2^14 symbols, threshold about 1 MHz, the last estimate folded
+       into the hand-off.
+     - not built yet
+   * - 9
+     - Es/N0 0 dB: the AGC normalizes total power, so the signal amplitude is 0.71 and
+       the tanh slope 0.38 rather than 0.63, the loop gain 0.59 times the intended one
+       and the variance 1.4 dB low.
+     - medium
+     - Kd taken at the AGC operating point, with the same normalization in the double
+       model.
+     - ``build/lcr_ref --coeffs --esn0``; ``make sim TEST=variance ESN0_DB=0``
+   * - 10
+     - About 140,000 to 160,000 cells, past the 40,000 at which layout runs whole.
+     - medium
+     - Lane count as a parameter, layout at 8 lanes from the same configuration, full
+       size synthesized and timed.
+     - ``make synth``; layout not run yet
+   * - 11
+     - The phase is in cycles but the gains were set as K1 and K1 K2 in radians: loop
+       gain 2 pi too high and BLT 0.001 unstable, and both C models would agree with it.
+     - medium
+     - Gains in cycles per unit error, with the conversion in the coefficient routine.
+     - ``build/lcr_ref --coeffs`` (Table I check in ``make model-check``); pull-in and
+       variance runs
+   * - 12
+     - Loop delay as planned (5 blocks): delta would have to enter the lane-phase sum in
+       the clock that forms it, on top of the longest sum of the datapath.
+     - medium
+     - delta is registered, so the loop delay is 6 blocks and the compensation sums the
+       five previous corrections. The double model runs the block form with L = 6.
+     - ``build/lcr_ref --pll-only --loop-delay 6``; pull-in and variance runs
+   * - 13
+     - Depth 6 dB, hysteresis 1 dB: the AGC settles on a scintillation peak or the
+       signal returns 6 dB weaker at a usable Es/N0. The fade starts, its reference
+       freezes and the fade never ends, so every lane stays erased until ENABLE is
+       toggled. REACQUIRE does not help because the fade is still active.
+     - high
+     - At the holdover limit the fade is cleared, the AGC settles again, the reference
+       is taken again and the loop enters FLL, whose coherence gate rejects noise. The
+       reference is also taken again whenever lock is gained.
+     - not built yet (rule in the specification, case in the test plan)

@@ -1,0 +1,92 @@
+Verification
+============
+
+The block has one testbench, ``lcr_tb``, which drives ``lcr_top`` and a bit-exact
+fixed-point C model of the whole block with the same inputs every clock and compares
+them every clock. The comparison covers every top-level output and the unit-boundary
+signals listed in ``architecture.rst``, so a mismatch names the first unit that differs.
+The model is written from the specification by verifiers who do not read the RTL, and
+where the two disagree the specification decides. A C channel model produces the input
+stream, and a double-precision model at the symbol rate reproduces the loop of the DPLL
+design reference for the theory checks. Bound SystemVerilog checkers hold the concurrent
+assertions of every unit and of the top, and they run in every simulation.
+
+Models
+------
+
+=================  ===============================================================
+model              purpose
+=================  ===============================================================
+channel            differential BPSK, AWGN (Es/N0 over total complex noise power),
+                   offset and piecewise-linear Doppler, Wiener phase noise, fades, a
+                   forced pi jump, 8-bit ADC quantization
+fixed point        cycle-stepped model of all units, the CSR and the output buffer,
+                   compared with the RTL every clock
+double precision   the reference's serial loop and the block form with loop delay L,
+                   with and without delay compensation, for (8), (9), (12) and the
+                   critical Es/N0
+coefficients       K1, K2 and register codes from BLT, damping and the detector slope
+                   at the AGC operating point
+=================  ===============================================================
+
+Tests
+-----
+
+Every test is self-checking and runs with a fixed seed. ``make test`` runs the model
+self-checks and the short top-level runs, and ``make sim TEST=name`` runs one test with
+its full parameters.
+
+===========  =====================================================  =================
+test         what it checks                                         target
+===========  =====================================================  =================
+smoke        AGC settling, lock, decoded bits equal to the sent     chain
+             bits after lock, every clock equal to the model
+latency      latency of every beat, stalls of 1 to 8 clocks and     1, row 6
+             the return to base, overflow with the drop counted
+             and flagged, sparse single-clock stalls with no drop
+errors       missing beat, COMMIT mid-traffic with every unit       invariants
+             switching at block B, APB wait states during a commit,
+             ENABLE off and on, REACQUIRE, gear shift, W1C racing
+             an event
+reset        reset mid-traffic and an access and a beat in the      reset rules
+             first cycle after it, reset during pull-in
+pullin       PLL alone at BLT 0.001 from 5 and 10 MHz, against (8)  4, row 1
+variance     phase-error variance against (12) at BLT 0.0005 and    3, rows 2 and 9
+             0.001, Es/N0 0 to 10 dB; slips at -5 dB over 2^22
+             symbols
+===========  =====================================================  =================
+
+The tests of later features (acquisition with the FLL, Doppler segments, fades and
+holdover) are listed in the next section with the cases they must include.
+
+Planned cases
+-------------
+
+These cases belong to features that are not built yet, and each becomes a directed test
+when its feature lands.
+
+* Acquisition over plus and minus 300 MHz at 10 dB over 20 seeds, lock within 2^18
+  symbols of AGC settling, misses printed (Target 2).
+* A segment start and a gear shift in the same block, the Doppler rate changing sign at
+  closest approach, a late segment, PUSH while full, FLUSH while the head activates, a
+  commit and a segment start in the same block.
+* An FLL hand-off colliding in one block with a fade, a missing beat, REACQUIRE and
+  ENABLE cleared (review row 7), and the frequency clamp keeping the loop off the fs/2
+  alias (row 4).
+* A fade during acquisition and recovery on the held frequency, fades with fast and slow
+  onsets in FLL and in TRACK, a fade in TRACK with no lock loss counted, and a fade longer
+  than the holdover limit with drift (rows 3, 4 and 5).
+* A lasting 6 dB drop in input power at Es/N0 10 dB with depth 6 dB and hysteresis
+  1 dB: the holdover limit must end the fade, the AGC must settle again and the loop must
+  lock on the weaker signal without ENABLE being toggled (row 13).
+* A forced pi phase jump costing exactly one decoded bit, counter saturation, PPS
+  capture value and delay.
+
+Assertions
+----------
+
+The checkers in ``dv/checkers`` are bound to their units. They check the APB and output
+stream handshakes, the output buffer (count, order, stability under backpressure, drops
+only when full), fixed latency, the commit window and marker, phase continuity of the
+NCO at every block boundary, and the loop invariants of lcr_pll (delta zero outside the
+tracking states, the integrator held).
