@@ -1,0 +1,28 @@
+# Commands of the simulator, synthesis and equivalence tools, included by the Makefile.
+
+ifeq ($(PDK_ROOT),)
+$(error PDK_ROOT is not set: it must name the folder that holds ihp-sg13g2)
+endif
+IHP_STDCELL := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SLOW_LIB := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+FAST_LIB := $(IHP_STDCELL)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
+TECH_LEF := $(IHP_STDCELL)/lef/sg13g2_tech.lef
+
+SIMULATOR := poppy
+SYNTHESIS := gatesyn
+
+# $(call sim_run,filelist,c_sources,top,seed,extra_words)
+sim_run = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2) --top $(3) --seed $(4) $(5)
+
+# $(call sim_run_xinit,filelist,c_sources,top,seed,dut_module,extra_words)
+sim_run_xinit = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2) --top $(3) --seed $(4) \
+  --two-state=random:$(4) --two-state-module $(5) $(6)
+
+# $(call elab_check,filelist,top,logfile)
+elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -I rtl/include -f $(1) > $(3) 2>&1
+
+# $(call synth_run,filelist,top,sdc,netlist,report_dir,lanes)
+synth_run = SYNTH_THREADS=$(shell nproc) $(SYNTHESIS) tools/synth.tcl $(2) $(1) $(3) $(4) $(5) $(6) > $(5)/synth.log 2>&1
+
+# $(call synth_summary,report_dir)
+synth_summary = python3 tools/timing_summary.py $(1)
