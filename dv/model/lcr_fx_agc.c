@@ -1,0 +1,112 @@
+/* lcr_agc: gain application, block power and log-domain gain loop */
+#include <math.h>
+#include <string.h>
+
+#include "lcr_fx_int.h"
+
+int lcr_fx_gain_mant[64];
+int lcr_fx_log2_frac[64];
+
+void lcr_fx_agc_tables_init(void)
+{
+    for (int i = 0; i < 64; i++) {
+        lcr_fx_gain_mant[i] = (int)lround(256.0 * pow(2.0, i / 64.0));
+        lcr_fx_log2_frac[i] = (int)lround(64.0 * log2(1.0 + i / 64.0));
+    }
+}
+
+static int agc_mant(int gain)
+{
+    return lcr_fx_gain_mant[(gain >> 6) & 63];
+}
+
+static int agc_shift(int gain)
+{
+    return 8 - (int)lcr_fx_asr(gain, 12);
+}
+
+int lcr_fx_agc_apply(int x, int gain)
+{
+    return (int)lcr_fx_sat(lcr_fx_rnd((int64_t)x * agc_mant(gain), agc_shift(gain)), 10);
+}
+
+int lcr_fx_agc_log2(int64_t power)
+{
+    int p = 63;
+    int m;
+
+    if (power <= 0)
+        return 0;
+    while (!((power >> p) & 1))
+        p--;
+    m = p >= 6 ? (int)((power >> (p - 6)) & 63) : (int)((power << (6 - p)) & 63);
+    return 64 * p + lcr_fx_log2_frac[m];
+}
+
+int lcr_fx_agc_step(int gain, int64_t power, uint32_t agc_target, int mu, int *error)
+{
+    int64_t e = (int64_t)agc_target - lcr_fx_agc_log2(power) - lcr_fx_asr(gain, 5);
+
+    if (error)
+        *error = (int)e;
+    return (int)lcr_fx_sat(gain + lcr_fx_asr(64 * e, mu), 16);
+}
+
+void lcr_fx_agc_reset(lcr_fx_agc_t *agc)
+{
+    memset(agc, 0, sizeof(*agc));
+    memcpy(agc->s2.cfg.reg, lcr_fx_cfg_reset, sizeof(agc->s2.cfg.reg));
+    agc->s3.cfg = agc->s2.cfg;
+}
+
+void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
+{
+    const lcr_fx_agc_t *cur = &fx->cur.agc;
+    const lcr_fx_ingress_t *ing = &fx->cur.ing;
+    lcr_fx_agc_t *agc = &next->agc;
+    int lanes = fx->lanes;
+
+    /* edge 2: mantissa products and lane squares */
+    agc->s2 = ing->s1;
+    agc->shift_s2 = agc_shift(cur->gain);
+    for (int k = 0; k < lanes; k++) {
+        int64_t xi = ing->in_i[k];
+        int64_t xq = ing->in_q[k];
+        agc->prod_i[k] = xi * agc_mant(cur->gain);
+        agc->prod_q[k] = xq * agc_mant(cur->gain);
+        agc->lane_power[k] = xi * xi + xq * xq;
+    }
+
+    /* edge 3: shift, saturate and block power */
+    agc->s3 = cur->s2;
+    agc->power = 0;
+    for (int k = 0; k < lanes; k++) {
+        agc->out_i[k] = (int)lcr_fx_sat(lcr_fx_rnd(cur->prod_i[k], cur->shift_s2), 10);
+        agc->out_q[k] = (int)lcr_fx_sat(lcr_fx_rnd(cur->prod_q[k], cur->shift_s2), 10);
+        agc->power += cur->lane_power[k];
+    }
+
+    /* edge 4: gain loop and settled detector */
+    {
+        const uint32_t *cfg = cur->s3.cfg.reg;
+        uint32_t loop = cfg[LCR_FX_CFG_AGC_LOOP];
+        int state = fx->cur.pll.state;
+        int mu = (int)lcr_fx_field(loop, state == LCR_FX_ST_TRACK ? 4 : 0, 4);
+        uint32_t tol = lcr_fx_field(loop, 8, 8);
+        uint32_t settle_n = lcr_fx_field(loop, 16, 16);
+        uint32_t count = cur->settle_count;
+
+        if (cur->s3.valid) {
+            int e;
+            agc->gain = lcr_fx_agc_step(cur->gain, cur->power, cfg[LCR_FX_CFG_AGC_TARGET], mu, &e);
+            if ((e < 0 ? -e : e) <= (int)tol)
+                count = count < 0xFFFFu ? count + 1u : count;
+            else
+                count = 0;
+        }
+        if (state == LCR_FX_ST_IDLE)
+            count = 0;
+        agc->settle_count = count;
+        agc->settled = count >= settle_n;
+    }
+}

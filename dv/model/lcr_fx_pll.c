@@ -1,0 +1,202 @@
+/* lcr_pll: phase detector, compensated loop filter and acquisition sequencer */
+#include <math.h>
+#include <string.h>
+
+#include "lcr_fx_int.h"
+
+int lcr_fx_tanh[64];
+
+void lcr_fx_pll_tables_init(void)
+{
+    for (int i = 0; i < 64; i++)
+        lcr_fx_tanh[i] = (int)lround(127.0 * tanh(i / 16.0));
+}
+
+int lcr_fx_pll_eps(int i, int q, int linear)
+{
+    int64_t v;
+    int mag = i < 0 ? -i : i;
+
+    if (linear)
+        return (int)lcr_fx_sat(lcr_fx_rnd((int64_t)q * i, 4), 14);
+    mag >>= 2;
+    v = (int64_t)q * lcr_fx_tanh[mag > 63 ? 63 : mag];
+    return i >= 0 ? (int)lcr_fx_rnd(v, 5) : -(int)lcr_fx_rnd(v, 5);
+}
+
+int lcr_fx_pll_sens(int i, int q)
+{
+    return (int)lcr_fx_rnd((int64_t)i * i - (int64_t)q * q, 6);
+}
+
+int64_t lcr_fx_pll_shat(int64_t sens_sum, int comp_m)
+{
+    return lcr_fx_sat(lcr_fx_rnd(sens_sum * comp_m, 8), 16);
+}
+
+/* delta history in 2^-22 cycles plus the phase of the recent integrator steps */
+int64_t lcr_fx_pll_dsum(const int32_t *delta, const int64_t *nu_step, int lanes)
+{
+    int64_t dsum = 0;
+    int64_t weighted = 0;
+
+    for (int j = 0; j < LCR_FX_DELTA_HISTORY; j++)
+        dsum += lcr_fx_asr(delta[j], 10);
+    for (int j = 1; j < LCR_FX_DELTA_HISTORY; j++)
+        weighted += j * nu_step[j];
+    return dsum + lcr_fx_sat(lcr_fx_asr(lanes * weighted, 26), 24);
+}
+
+void lcr_fx_pll_filter(int64_t error_sum, int64_t sens_hat, int64_t dsum, uint32_t kp,
+                       uint32_t ki, int32_t *delta, int64_t *nu_step)
+{
+    int64_t x = lcr_fx_rnd(sens_hat * dsum, 17);
+    int64_t ec = lcr_fx_sat(error_sum - x, 20);
+    int64_t kp_m = lcr_fx_field(kp, 0, 12);
+    int64_t ki_m = lcr_fx_field(ki, 0, 12);
+    int kp_e = (int)lcr_fx_field(kp, 16, 5);
+    int ki_e = (int)lcr_fx_field(ki, 16, 5);
+
+    *delta = (int32_t)lcr_fx_wrap(lcr_fx_rnd(ec * kp_m * ((int64_t)1 << kp_e), 12), 32);
+    *nu_step = lcr_fx_rnd(ec * ki_m * ((int64_t)1 << ki_e), 12);
+}
+
+void lcr_fx_pll_reset(lcr_fx_pll_t *pll)
+{
+    memset(pll, 0, sizeof(*pll));
+    memcpy(pll->s6.cfg.reg, lcr_fx_cfg_reset, sizeof(pll->s6.cfg.reg));
+    pll->s7.cfg = pll->s6.cfg;
+    pll->state = LCR_FX_ST_IDLE;
+    pll->lock_clear = 1;
+}
+
+static uint32_t count_up(uint32_t count)
+{
+    return count < 0xFFFFFFFFu ? count + 1u : count;
+}
+
+static void pll_sequencer(const lcr_fx_t *fx, lcr_fx_pll_t *pll)
+{
+    const lcr_fx_pll_t *cur = &fx->cur.pll;
+    const uint32_t *cfg = cur->s7.cfg.reg;
+    int state = cur->state;
+    int next_state = state;
+    int enter_acq = 0;
+    int valid = cur->s7.valid;
+    int locked = fx->cur.dec.locked && !cur->lock_clear;
+
+    if (!fx->cur.csr.enable) {
+        next_state = LCR_FX_ST_IDLE;
+    } else if (state == LCR_FX_ST_PLL_ACQ || state == LCR_FX_ST_TRACK) {
+        int cause = fx->cur.csr.reacquire || (valid && cur->s7.gap);
+        uint32_t timeout = lcr_fx_field(cfg[LCR_FX_CFG_ACQ_TIMEOUT], 0, 24);
+        uint32_t unlock_n = lcr_fx_field(cfg[LCR_FX_CFG_UNLOCK_N], 0, 16);
+        uint32_t dwell = lcr_fx_field(cfg[LCR_FX_CFG_GEAR_DWELL], 0, 16);
+
+        if (valid) {
+            if (locked) {
+                pll->lock_gained = 1;
+                pll->unlock_count = 0;
+            } else if (cur->lock_gained) {
+                pll->unlock_count = count_up(cur->unlock_count);
+                if (pll->unlock_count >= unlock_n)
+                    cause = 1;
+            } else if (state == LCR_FX_ST_PLL_ACQ) {
+                pll->timeout_count = count_up(cur->timeout_count);
+                if (timeout != 0 && pll->timeout_count >= timeout)
+                    cause = 1;
+            }
+            if (state == LCR_FX_ST_PLL_ACQ)
+                pll->dwell_count = locked ? count_up(cur->dwell_count) : 0;
+        }
+
+        /* FLL absent: every reacquire cause restarts PLL_ACQ */
+        if (cause) {
+            next_state = LCR_FX_ST_PLL_ACQ;
+            enter_acq = 1;
+        } else if (state == LCR_FX_ST_PLL_ACQ && valid && locked && pll->dwell_count >= dwell) {
+            next_state = LCR_FX_ST_TRACK;
+        }
+    } else if (state == LCR_FX_ST_IDLE) {
+        if (fx->cur.ing.running)
+            next_state = LCR_FX_ST_AGC;
+    } else if (state == LCR_FX_ST_AGC) {
+        if (fx->cur.agc.settled) {
+            next_state = LCR_FX_ST_PLL_ACQ;
+            enter_acq = 1;
+        }
+    }
+
+    if (enter_acq) {
+        pll->dwell_count = 0;
+        pll->timeout_count = 0;
+        pll->unlock_count = 0;
+        pll->lock_gained = 0;
+    }
+    pll->state = next_state;
+    pll->lock_clear = next_state == LCR_FX_ST_IDLE || next_state == LCR_FX_ST_AGC || enter_acq;
+}
+
+void lcr_fx_pll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
+{
+    const lcr_fx_pll_t *cur = &fx->cur.pll;
+    const lcr_fx_nco_rot_t *nco = &fx->cur.nco;
+    lcr_fx_pll_t *pll = &next->pll;
+    int lanes = fx->lanes;
+
+    /* edge 6: lane error and sensitivity */
+    pll->s6 = nco->s5;
+    {
+        int linear = (int)lcr_fx_field(nco->s5.cfg.reg[LCR_FX_CFG_LOOP], 0, 1);
+        for (int k = 0; k < lanes; k++) {
+            pll->eps[k] = lcr_fx_pll_eps(nco->out_i[k], nco->out_q[k], linear);
+            pll->sens[k] = lcr_fx_pll_sens(nco->out_i[k], nco->out_q[k]);
+        }
+    }
+
+    /* edge 7: block sums */
+    pll->s7 = cur->s6;
+    {
+        int64_t e = 0, s = 0;
+        for (int k = 0; k < lanes; k++) {
+            e += cur->eps[k];
+            s += cur->sens[k];
+        }
+        pll->error_sum = e;
+        pll->sens_hat = lcr_fx_pll_shat(s, (int)lcr_fx_field(cur->s6.cfg.reg[LCR_FX_CFG_COMP], 0, 10));
+    }
+
+    /* edge 8: loop filter with the state before this step */
+    {
+        const uint32_t *cfg = cur->s7.cfg.reg;
+        int gear = (int)lcr_fx_field(cfg[LCR_FX_CFG_LOOP], 2, 2);
+        int in_loop = cur->state == LCR_FX_ST_PLL_ACQ || cur->state == LCR_FX_ST_TRACK;
+        int trk = gear == 2 || (gear != 1 && cur->state == LCR_FX_ST_TRACK);
+        int32_t delta = 0;
+        int64_t nu_step = 0;
+
+        if (cur->s7.valid && in_loop) {
+            int64_t dsum = lcr_fx_pll_dsum(cur->delta, cur->nu_step, lanes);
+            lcr_fx_pll_filter(cur->error_sum, cur->sens_hat, dsum,
+                              cfg[trk ? LCR_FX_CFG_KP_TRK : LCR_FX_CFG_KP_ACQ],
+                              cfg[trk ? LCR_FX_CFG_KI_TRK : LCR_FX_CFG_KI_ACQ], &delta, &nu_step);
+        }
+        /* nu cleared by ENABLE or IDLE is no step, so its dv is 0 */
+        if (!fx->cur.csr.enable || cur->state == LCR_FX_ST_IDLE)
+            nu_step = 0;
+        for (int j = LCR_FX_DELTA_HISTORY - 1; j > 0; j--) {
+            pll->delta[j] = cur->delta[j - 1];
+            pll->nu_step[j] = cur->nu_step[j - 1];
+        }
+        pll->delta[0] = delta;
+        pll->nu_step[0] = nu_step;
+        pll->gear_trk = trk;
+
+        if (!fx->cur.csr.enable || cur->state == LCR_FX_ST_IDLE)
+            pll->nu = 0;
+        else
+            pll->nu = lcr_fx_wrap(cur->nu + nu_step, 48);
+    }
+
+    pll_sequencer(fx, pll);
+}
