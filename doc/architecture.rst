@@ -91,7 +91,7 @@ The gain is held in the log domain as ``G``, 16 bits signed with 12 fraction bit
 Gain application, per lane and per component x (edge 2 multiply, edge 3 result):
 
 * ``gi = G >>> 12`` (range -8 to 7), ``M = GAIN_MANT[G[11:6]]`` with
-  ``GAIN_MANT[i] = round(256 * 2^(i/64))`` (256 to 508);
+  ``GAIN_MANT[i] = round(256 * 2^(i/64))`` (256 to 506);
 * ``y = sat_10(rnd(x * M, 8 - gi))``.
 
 The G that block m uses is the register value in the cycle before its edge 2, which
@@ -216,6 +216,51 @@ cycles per symbol) per error LSB (2^-8). From the loop design, ``Kp = K1 / (2 pi
 detector slope Kd at the operating point. ``KP_M 2^(KP_E-12) = Kp 2^24`` and
 ``KI_M 2^(KI_E-12) = Ki 2^40``.
 
+Loop figures from the double-precision model
+--------------------------------------------
+
+Before the loop RTL was written, the double-precision model ran the block form of the
+loop with the RTL's structure (32 lanes, L = 6, tanh detector, gains for the detector
+slope at the operating Es/N0) and the reference's serial loop. Pull-in is counted until
+the frequency error, averaged over 1/(xi wn), stays within 2 % of the offset. The
+figures below come from ``build/lcr_ref`` (``make model-check`` runs the short versions).
+
+Pull-in at BLT 0.001 and 10 dB, measured over the figure of (8) (14.4 us at 5 MHz,
+57.4 us at 10 MHz), from ``build/lcr_ref --pll-only --blt 0.001 --df HZ --esn0 10
+--report pullin --comp MODE``:
+
+===============================  ==========  ==========
+loop                             5 MHz       10 MHz
+===============================  ==========  ==========
+block, compensated (RTL)         0.89        1.06
+block, proportional term only    1.04        0.98
+block, no compensation           no lock     no lock
+serial (``--model serial``)      0.81        0.80
+===============================  ==========  ==========
+
+Without compensation the loop settles at a false lock near 6.5 MHz from both offsets,
+and ``--report drive`` shows the mean drive reversed from about 2.5 to 6.5 MHz (2.5 to
+8 MHz with L = 5). The pull-out frequency of (9) is 1.41 MHz, below both offsets.
+
+Phase-error variance over (12), read as
+``sigma^2 = BLT / (Es/N0) (1 + 1 / (2 Es/N0))``, in dB, from ``build/lcr_ref --pll-only
+--blt B --esn0 DB --report variance --nsym 8388608`` (statistical bound about 0.1 dB):
+
+=========  ======  ======  ======  ======
+BLT        0 dB    3 dB    6 dB    10 dB
+=========  ======  ======  ======  ======
+0.0005     +0.12   +0.16   +0.26   +0.39
+0.001      +0.60   +0.64   +0.75   +0.88
+=========  ======  ======  ======  ======
+
+With the proportional term of the compensation alone the BLT 0.001 row reads +0.70 to
++0.99 dB, and without compensation +2.5 to +2.8 dB. The serial loop reads -0.4 to
+-0.1 dB.
+
+The critical Es/N0 at BLT 0.0005 (``--report critical --from -4 --to -16 --step 0.5``,
+2^21 symbols a step, lock lost at the first slip) is -11.5 dB for both the serial and the
+block loop, where the reference observes about -8 dB. Lock held at -11.0 dB.
+
 Acquisition sequencer
 ---------------------
 
@@ -246,8 +291,10 @@ Rules, in order of priority in one step:
 4. The transitions of the table above.
 
 ``GEAR_DWELL`` counts consecutive locked valid slots in PLL_ACQ and restarts on an
-unlocked one. The clear register ``pll_lock_clear`` is high while the state is IDLE and
-for one clock after every step that enters PLL_ACQ.
+unlocked one. The clear register ``pll_lock_clear`` is high while the state is IDLE or
+AGC and for one clock after every step that enters PLL_ACQ, so the lock flag can only
+rise once the loop runs. While the clear is high the sequencer takes the lock flag as
+clear.
 
 Until lcr_fll is present the sequencer goes from AGC straight to PLL_ACQ, and every
 reacquire cause restarts PLL_ACQ, as with the FLL disabled.
@@ -298,30 +345,38 @@ lost its lane-0 predecessor.
 * the bit is erased when either symbol is erased, when the predecessor was lost, or on
   every lane while the lock flag is clear or the block is in holdover.
 
+The lane-0 predecessor register holds lane N - 1 of the last valid slot and is 0 after
+reset. An erased bit still carries ``d_k xor d_(k-1)`` with whatever predecessor the
+register holds, and only its soft value and erased flag show that it is not to be used.
+
 The lock flag that block n sees at edge 7 is the register value in that cycle. Block sums
 ``A = sum a``, ``B = sum b`` and ``C = sum c`` are registered at edge 7.
 
 Lock and slip detectors (edge 8, valid slots only, all held in holdover, 28 bits
 signed). At every edge at which the sequencer's clear register (``pll_lock_clear``) is
 high, LA, LB, SR, SI and the lock flag are cleared instead, whether the slot is valid or
-not, and no lock-lost event is raised for it.
+not, and no lock-lost event is raised for it. The pending slip flag is not cleared.
 
 * ``LA <= LA + (((A << 8) - LA) >>> LOCK_SH)``, likewise ``LB`` from B;
 * ``SR <= SR + (((A << 8) - SR) >>> SLIP_SH)``, likewise ``SI`` from C;
-* the lock flag is set when ``LB > 0`` and ``256 LA >= LOCK_ON LB``, and cleared when
-  ``256 LA < LOCK_OFF LB``, both with the LA and LB of before this update;
+* while clear, the lock flag is set when ``LB > 0`` and ``256 LA >= LOCK_ON LB``, and
+  while set it is cleared when ``256 LA < LOCK_OFF LB``, both with the LA and LB of
+  before this update;
 * a slip is counted while locked when the new SR is negative and SI changes sign; from
   SI >= 0 to SI < 0 is a positive slip (the phase error grew through pi/2).
 
-A slip sets a pending flag that goes out in the status of the next beat written to the
-output buffer.
+A slip sets a pending flag that goes out in the status of the next valid slot to pass
+edge 7 after it, and the flag is consumed there. If the output buffer then drops that
+beat, the slip mark is lost with it and the next written beat carries ``gap_out``.
 
 The output buffer holds up to eight beats. Each clock, a valid slot's beat is written and
 up to two beats leave. The port presents the oldest beat in the lower half and, while the
-buffer holds two or more, the next one in the upper half with TKEEP set for it. A write
+buffer holds two or more, the next one in the upper half with TKEEP set for it. A single
+beat that is on show and not taken stays on show alone until it is taken, because
+AXI4-Stream does not let TKEEP change under backpressure. A write
 to a full buffer that is not drained in the same clock drops the new beat, sets the sticky
 overflow flag, counts it and marks the next written beat. With the output unstalled the
-buffer holds one beat, so latency is back at its base within as many clocks as a stall
+buffer holds one beat, and latency is back at its base within one clock more than a stall
 lasted.
 
 Commit

@@ -61,7 +61,8 @@ is named only once it exists; "not built yet" marks a row whose feature is still
        latency becomes 17, and one-clock stalls every 1,000 beats ratchet into drops.
      - medium
      - Output port two beats wide, draining two per transfer while the buffer holds
-       beats, base latency 8.
+       beats, base latency 8. A single beat on show under backpressure stays alone until
+       taken, so recovery takes s + 1 clocks after an s-clock stall.
      - ``make sim TEST=latency``
    * - 7
      - An FLL window end in the same block as a fade: f_fll is cleared while nu is frozen,
