@@ -1,0 +1,283 @@
+// Automatic gain control in the log domain. The gain G (amplitude 2^G) is applied to
+// every lane as a table mantissa multiply at edge 2 and a rounding shift with
+// saturation at edge 3. In parallel we sum the raw lane powers at edge 3 and, at
+// edge 4, move G toward the target by the log2 error and count settled slots.
+
+module lcr_agc #(
+    parameter LANES = 32
+) (
+    input clk,
+    input rst_n,
+
+    input                ing_valid_s1,
+    input                ing_first_s1,
+    input                ing_gap_s1,
+    input                ing_commit_s1,
+    input [        47:0] ing_blk_s1,
+    input [16*LANES-1:0] ing_data_s1,
+
+    input [11:0] csr_agc_target,
+    input [ 3:0] csr_agc_mu_acq,
+    input [ 3:0] csr_agc_mu_trk,
+    input [ 7:0] csr_agc_tol,
+    input [15:0] csr_agc_settle_n,
+    input [ 2:0] pll_state,
+
+    output reg                agc_valid_s3,
+    output reg                agc_first_s3,
+    output reg                agc_gap_s3,
+    output reg                agc_commit_s3,
+    output reg [        47:0] agc_blk_s3,
+    output reg [20*LANES-1:0] agc_data_s3,
+    output reg                agc_settled,
+    output reg [        15:0] agc_gain
+);
+
+  // The shared definitions serve every unit, so most of them are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lcr_defs.vh"
+  `include "lcr_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // unit-local widths
+  localparam integer PROD_W = LCR_IN_W + LCR_GAIN_MANT_W;  // x * M, signed
+  localparam integer SHIFT_W = 4;  // 7 - (G >>> 12), 0 to 15
+  localparam integer LANE_POW_W = 2 * LCR_IN_W;  // I^2 + Q^2 <= 2^15
+  localparam integer POW_W = LANE_POW_W + $clog2(LANES);
+  localparam integer LZC_W = $clog2(POW_W);
+  localparam integer ERR_W = 14;  // target - L - G/32 over the full field ranges
+  localparam integer STEP_W = ERR_W + 6;
+  localparam integer SUM_W = STEP_W + 1;
+  localparam integer SETTLE_W = 16;
+  localparam integer TOL_W = 8;
+  localparam integer MU_W = 4;
+
+  localparam signed [PROD_W-1:0] PROD_ONE = 1;
+  localparam signed [LCR_SMP_W-1:0] SMP_MAX = {1'b0, {(LCR_SMP_W - 1) {1'b1}}};
+  localparam signed [LCR_SMP_W-1:0] SMP_MIN = {1'b1, {(LCR_SMP_W - 1) {1'b0}}};
+  localparam signed [LCR_GAIN_W-1:0] GAIN_MAX = {1'b0, {(LCR_GAIN_W - 1) {1'b1}}};
+  localparam signed [LCR_GAIN_W-1:0] GAIN_MIN = {1'b1, {(LCR_GAIN_W - 1) {1'b0}}};
+
+  // y = sat_10(rnd(x * M, 8 - gi)), taken as floor((floor(v / 2^(s-1)) + 1) / 2)
+  // with s - 1 = 7 - gi, which keeps the rounding bias out of the variable shifter.
+  function [LCR_SMP_W-1:0] scale_sample;
+    input signed [PROD_W-1:0] product;
+    input [SHIFT_W-1:0] shift;
+    reg signed [PROD_W-1:0] shifted;
+    reg signed [PROD_W-1:0] rounded;
+    begin
+      shifted = product >>> shift;
+      rounded = (shifted + PROD_ONE) >>> 1;
+      if (rounded[PROD_W-1:LCR_SMP_W-1] == {(PROD_W - LCR_SMP_W + 1) {rounded[PROD_W-1]}}) begin
+        scale_sample = rounded[LCR_SMP_W-1:0];
+      end else begin
+        scale_sample = rounded[PROD_W-1] ? SMP_MIN : SMP_MAX;
+      end
+    end
+  endfunction
+
+  // active copies of the shadow fields
+  reg         [           LCR_LOG_W-1:0] target_active;
+  reg         [                MU_W-1:0] mu_acq_active;
+  reg         [                MU_W-1:0] mu_trk_active;
+  reg         [               TOL_W-1:0] tol_active;
+  reg         [            SETTLE_W-1:0] settle_n_active;
+
+  // edge 2 sideband
+  reg                                    valid_s2;
+  reg                                    first_s2;
+  reg                                    gap_s2;
+  reg                                    commit_s2;
+  reg         [           LCR_BLK_W-1:0] blk_s2;
+  reg         [             SHIFT_W-1:0] gain_shift_s2;
+
+  // edge 3 and 4 state
+  reg         [               POW_W-1:0] power_s3;
+  reg         [            SETTLE_W-1:0] settle_count;
+
+  wire        [     LCR_GAIN_MANT_W-1:0] gain_mant;
+  wire signed [       LCR_GAIN_MANT_W:0] gain_mant_signed = $signed({1'b0, gain_mant});
+  wire        [    LANES*LANE_POW_W-1:0] lane_power_s2;
+  wire        [LANES*LCR_LANE_SMP_W-1:0] scaled_data;
+
+  // gain mantissa, one lookup for all lanes
+  lcr_gain_rom u_gain_rom (
+      .addr(agc_gain[LCR_GAIN_FRAC-1:LCR_GAIN_FRAC-6]),
+      .mant(gain_mant)
+  );
+
+  // per-lane multiply, square and scale
+  genvar k;
+  generate
+    for (k = 0; k < LANES; k = k + 1) begin : g_lane
+      wire signed [LCR_IN_W-1:0] in_i = ing_data_s1[LCR_LANE_IN_W*k+:LCR_IN_W];
+      wire signed [LCR_IN_W-1:0] in_q = ing_data_s1[LCR_LANE_IN_W*k+LCR_IN_W+:LCR_IN_W];
+      reg signed [PROD_W-1:0] prod_i_s2;
+      reg signed [PROD_W-1:0] prod_q_s2;
+      reg [LANE_POW_W-1:0] power_s2;
+
+      always @(posedge clk) begin
+        prod_i_s2 <= in_i * gain_mant_signed;
+        prod_q_s2 <= in_q * gain_mant_signed;
+        power_s2  <= in_i * in_i + in_q * in_q;
+      end
+
+      assign lane_power_s2[LANE_POW_W*k+:LANE_POW_W] = power_s2;
+      assign scaled_data[LCR_LANE_SMP_W*k+:LCR_SMP_W] = scale_sample(prod_i_s2, gain_shift_s2);
+      assign scaled_data[LCR_LANE_SMP_W*k+LCR_SMP_W+:LCR_SMP_W] = scale_sample(
+          prod_q_s2, gain_shift_s2
+      );
+    end
+  endgenerate
+
+  // block power
+  reg     [POW_W-1:0] power_sum;
+  reg     [POW_W-1:0] lane_power;
+  integer             lane;
+  always @* begin
+    power_sum = {POW_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      lane_power = {{(POW_W - LANE_POW_W) {1'b0}}, lane_power_s2[LANE_POW_W*lane+:LANE_POW_W]};
+      power_sum  = power_sum + lane_power;
+    end
+  end
+
+  // edge 2 and 3 sideband
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2      <= 1'b0;
+      first_s2      <= 1'b0;
+      gap_s2        <= 1'b0;
+      commit_s2     <= 1'b0;
+      blk_s2        <= {LCR_BLK_W{1'b0}};
+      gain_shift_s2 <= {SHIFT_W{1'b0}};
+      agc_valid_s3  <= 1'b0;
+      agc_first_s3  <= 1'b0;
+      agc_gap_s3    <= 1'b0;
+      agc_commit_s3 <= 1'b0;
+      agc_blk_s3    <= {LCR_BLK_W{1'b0}};
+    end else begin
+      valid_s2      <= ing_valid_s1;
+      first_s2      <= ing_first_s1;
+      gap_s2        <= ing_gap_s1;
+      commit_s2     <= ing_commit_s1;
+      blk_s2        <= ing_blk_s1;
+      gain_shift_s2 <= 4'd7 - agc_gain[LCR_GAIN_W-1:LCR_GAIN_FRAC];
+      agc_valid_s3  <= valid_s2;
+      agc_first_s3  <= first_s2;
+      agc_gap_s3    <= gap_s2;
+      agc_commit_s3 <= commit_s2;
+      agc_blk_s3    <= blk_s2;
+    end
+  end
+
+  // edge 3 datapath
+  always @(posedge clk) begin
+    agc_data_s3 <= scaled_data;
+    power_s3    <= power_sum;
+  end
+
+  // Shadow fields load as the marker enters the edge-3 register, because the edge-4
+  // update is the only user and block B must be the first to see them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_active   <= LCR_RST_AGC_TARGET[LCR_LOG_W-1:0];
+      mu_acq_active   <= LCR_RST_AGC_LOOP[LCR_AGC_MU_ACQ_LSB+:MU_W];
+      mu_trk_active   <= LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:MU_W];
+      tol_active      <= LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:TOL_W];
+      settle_n_active <= LCR_RST_AGC_LOOP[LCR_AGC_SETTLE_LSB+:SETTLE_W];
+    end else if (commit_s2) begin
+      target_active   <= csr_agc_target;
+      mu_acq_active   <= csr_agc_mu_acq;
+      mu_trk_active   <= csr_agc_mu_trk;
+      tol_active      <= csr_agc_tol;
+      settle_n_active <= csr_agc_settle_n;
+    end
+  end
+
+  // log2 normalizer
+  reg     [POW_W-1:0] norm_power;
+  reg     [LZC_W-1:0] lead_zeros;
+  integer             stage;
+  always @* begin
+    norm_power = power_s3;
+    lead_zeros = {LZC_W{1'b0}};
+    for (stage = LZC_W - 1; stage >= 0; stage = stage - 1) begin
+      if ((norm_power >> (POW_W - (1 << stage))) == {POW_W{1'b0}}) begin
+        norm_power = norm_power << (1 << stage);
+        lead_zeros[stage] = 1'b1;
+      end
+    end
+  end
+
+  wire [LZC_W-1:0] lead_index = POW_W[LZC_W-1:0] - 1'b1 - lead_zeros;
+  wire [5:0] log_frac;
+  wire [LCR_LOG_W-1:0] log_power;
+
+  lcr_log2_rom u_log2_rom (
+      .addr(norm_power[POW_W-2-:6]),
+      .frac(log_frac)
+  );
+
+  assign log_power = (power_s3 == {POW_W{1'b0}}) ? {LCR_LOG_W{1'b0}} :
+      {{(LCR_LOG_W - LZC_W - 6) {1'b0}}, lead_index, log_frac};
+
+  // loop error and gain step
+  wire signed [ERR_W-1:0] target_ext = {{(ERR_W - LCR_LOG_W) {1'b0}}, target_active};
+  wire signed [ERR_W-1:0] log_ext = {{(ERR_W - LCR_LOG_W) {1'b0}}, log_power};
+  wire signed [ERR_W-1:0] gain_log = {
+    {(ERR_W - LCR_GAIN_W + 5) {agc_gain[LCR_GAIN_W-1]}}, agc_gain[LCR_GAIN_W-1:5]
+  };
+  wire signed [ERR_W-1:0] agc_error = target_ext - log_ext - gain_log;
+
+  wire [MU_W-1:0] mu = (pll_state == LCR_ST_TRACK) ? mu_trk_active : mu_acq_active;
+  wire signed [STEP_W-1:0] gain_step = $signed({agc_error, 6'b000000}) >>> mu;
+  wire signed [SUM_W-1:0] gain_ext = {{(SUM_W - LCR_GAIN_W) {agc_gain[LCR_GAIN_W-1]}}, agc_gain};
+  wire signed [SUM_W-1:0] step_ext = {gain_step[STEP_W-1], gain_step};
+  wire signed [SUM_W-1:0] gain_sum = gain_ext + step_ext;
+  wire [SUM_W-LCR_GAIN_W:0] gain_top = gain_sum[SUM_W-1:LCR_GAIN_W-1];
+  wire gain_in_range = (gain_top == {(SUM_W - LCR_GAIN_W + 1) {gain_sum[SUM_W-1]}});
+  wire [LCR_GAIN_W-1:0] gain_next =
+      gain_in_range ? gain_sum[LCR_GAIN_W-1:0] : (gain_sum[SUM_W-1] ? GAIN_MIN : GAIN_MAX);
+
+  // gain update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_gain <= {LCR_GAIN_W{1'b0}};
+    end else if (agc_valid_s3) begin
+      agc_gain <= gain_next;
+    end
+  end
+
+  // settled detector
+  wire signed [ERR_W-1:0] tol_signed = $signed({{(ERR_W - TOL_W) {1'b0}}, tol_active});
+  wire in_tolerance = (agc_error <= tol_signed) && (agc_error >= -tol_signed);
+  wire [SETTLE_W-1:0] settle_n_next = commit_s2 ? csr_agc_settle_n : settle_n_active;
+  reg [SETTLE_W-1:0] settle_count_next;
+
+  always @* begin
+    settle_count_next = settle_count;
+    if (pll_state == LCR_ST_IDLE) begin
+      settle_count_next = {SETTLE_W{1'b0}};
+    end else if (agc_valid_s3) begin
+      if (!in_tolerance) begin
+        settle_count_next = {SETTLE_W{1'b0}};
+      end else if (settle_count != {SETTLE_W{1'b1}}) begin
+        settle_count_next = settle_count + 1'b1;
+      end
+    end
+  end
+
+  // The flag is registered from next-state values so that it always equals
+  // count >= SETTLE_N of the current registers, also on the edge a commit loads SETTLE_N.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count <= {SETTLE_W{1'b0}};
+      agc_settled  <= 1'b0;
+    end else begin
+      settle_count <= settle_count_next;
+      agc_settled  <= (settle_count_next >= settle_n_next);
+    end
+  end
+
+endmodule
