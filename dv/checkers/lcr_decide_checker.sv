@@ -1,0 +1,144 @@
+// Bound checker for lcr_decide
+module lcr_decide_checker #(
+    parameter int LANES = 32
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               rot_valid_s5,
+    input logic               rot_first_s5,
+    input logic               rot_gap_s5,
+    input logic               rot_commit_s5,
+    input logic [        7:0] csr_soft_scale,
+    input logic [        3:0] csr_erase_thr,
+    input logic               pll_lock_clear,
+    input logic [        7:0] dec_soft_scale,
+    input logic [        3:0] dec_erase_thr,
+    input logic               dec_valid_s6,
+    input logic               dec_first_s6,
+    input logic               dec_gap_s6,
+    input logic               dec_commit_s6,
+    input logic               dec_valid_s7,
+    input logic               dec_commit_s7,
+    input logic [4*LANES-1:0] dec_soft_s7,
+    input logic [  LANES+7:0] dec_user_s7,
+    input logic               dec_slip_pending,
+    input logic               dec_slip_pending_neg,
+    input logic               dec_locked,
+    input logic               dec_lock_gained,
+    input logic               dec_lock_lost,
+    input logic               dec_slip,
+    input logic               dec_slip_neg
+);
+
+  // disable iff reads rst_n as a plain signal next to the design's asynchronous reset
+  /* verilator lint_off SYNCASYNCNET */
+  localparam int ST = LANES;
+
+  // slot flags move one stage per clock
+  a_s6 :
+  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> dec_valid_s6 == $past(
+      rot_valid_s5
+  ) && dec_first_s6 == $past(
+      rot_first_s5
+  ) && dec_gap_s6 == $past(
+      rot_gap_s5
+  ) && dec_commit_s6 == $past(
+      rot_commit_s5
+  ));
+  a_s7 :
+  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> dec_valid_s7 == $past(
+      dec_valid_s6
+  ) && dec_commit_s7 == $past(
+      dec_commit_s6
+  ));
+
+  // commit loads the active copies at edge 6
+  a_commit_load :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_commit_s5 |=> dec_soft_scale == $past(
+      csr_soft_scale
+  ) && dec_erase_thr == $past(
+      csr_erase_thr
+  ));
+  a_commit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !rot_commit_s5 |=> $stable(
+      dec_soft_scale
+  ) && $stable(
+      dec_erase_thr
+  ));
+
+  // status byte at edge 7
+  a_status_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_s6 |=> dec_user_s7[ST+6] == $past(
+      dec_first_s6
+  ) && dec_user_s7[ST+4] == $past(
+      dec_gap_s6
+  ) && dec_user_s7[ST+0] == $past(
+      dec_locked
+  ));
+  a_status_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid_s7 |-> !dec_user_s7[ST+1] && !dec_user_s7[ST+5] && !dec_user_s7[ST+7]);
+  a_status_slip :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_s6 |=> dec_user_s7[ST+2] == $past(
+      dec_slip_pending
+  ) && dec_user_s7[ST+3] == $past(
+      dec_slip_pending_neg
+  ));
+  a_status_dir :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid_s7 && dec_user_s7[ST+3] |-> dec_user_s7[ST+2]);
+
+  // erasures
+  a_global_erase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid_s7 && !dec_user_s7[ST+0] |-> &dec_user_s7[LANES-1:0]);
+  a_lost_pred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid_s7 && (dec_user_s7[ST+6] || dec_user_s7[ST+4]) |-> dec_user_s7[0]);
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane
+    a_erased_soft :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid_s7 && dec_user_s7[k] |-> dec_soft_s7[4*k+:4] == 4'd0);
+  end
+
+  // lock flag and its events
+  a_gained :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_lock_gained |-> dec_locked && !$past(
+      dec_locked
+  ));
+  a_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_lock_lost |-> !dec_locked && $past(
+      dec_locked
+  ) && !$past(
+      pll_lock_clear
+  ));
+  a_rose :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(dec_locked) |-> dec_lock_gained);
+  a_fell :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      dec_locked
+  ) |-> dec_lock_lost || $past(
+      pll_lock_clear
+  ));
+  a_lock_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !dec_valid_s7 && !pll_lock_clear |=> $stable(
+      dec_locked
+  ) && !dec_lock_gained && !dec_lock_lost && !dec_slip);
+  a_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pll_lock_clear |=> !dec_locked && !dec_lock_gained && !dec_lock_lost && !dec_slip);
+
+  // slips
+  a_slip_dir :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_slip_neg |-> dec_slip);
+  a_slip_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_slip |-> $past(dec_locked));
+  a_slip_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_slip |-> dec_slip_pending && dec_slip_pending_neg == dec_slip_neg);
+  a_slip_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid_s6 && dec_slip_pending |=> !dec_slip_pending || dec_slip);
+
+endmodule

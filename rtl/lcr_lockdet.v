@@ -1,0 +1,168 @@
+// Lock and slip detectors of lcr_decide, updated at edge 8 from the block sums. LA and LB
+// average A and B, and the lock flag compares them with hysteresis, so no divider is
+// needed. SR and SI average A and C with a shorter time constant, and a slip is counted
+// while locked when SR is negative and SI changes sign.
+
+module lcr_lockdet (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        dec_valid_s7,
+    input wire        dec_commit_s7,
+    input wire [19:0] dec_a_s7,
+    input wire [19:0] dec_b_s7,
+    input wire [19:0] dec_c_s7,
+    input wire        dec_slip_take,
+
+    input wire [3:0] csr_lock_sh,
+    input wire [3:0] csr_slip_sh,
+    input wire [7:0] csr_lock_on,
+    input wire [7:0] csr_lock_off,
+    input wire       pll_lock_clear,
+
+    output reg dec_locked,
+    output reg dec_lock_gained,
+    output reg dec_lock_lost,
+    output reg dec_slip,
+    output reg dec_slip_neg,
+    output reg dec_slip_pending,
+    output reg dec_slip_pending_neg
+);
+
+  // The shared definitions serve every unit, so most of them are unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lcr_defs.vh"
+  `include "lcr_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ACC_W = LCR_LOCK_ACC_W;
+  localparam integer LEVEL_W = ACC_W + 9;
+
+  // active copies of LOCK_CFG
+  reg  [3:0] dec_lock_sh;
+  reg  [3:0] dec_slip_sh;
+  reg  [7:0] dec_lock_on;
+  reg  [7:0] dec_lock_off;
+
+  wire [3:0] lock_sh = dec_commit_s7 ? csr_lock_sh : dec_lock_sh;
+  wire [3:0] slip_sh = dec_commit_s7 ? csr_slip_sh : dec_slip_sh;
+  wire [7:0] lock_on = dec_commit_s7 ? csr_lock_on : dec_lock_on;
+  wire [7:0] lock_off = dec_commit_s7 ? csr_lock_off : dec_lock_off;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_lock_sh  <= LCR_RST_LOCK_CFG[LCR_LOCK_SH_LSB+:4];
+      dec_slip_sh  <= LCR_RST_LOCK_CFG[LCR_SLIP_SH_LSB+:4];
+      dec_lock_on  <= LCR_RST_LOCK_CFG[LCR_LOCK_ON_LSB+:8];
+      dec_lock_off <= LCR_RST_LOCK_CFG[LCR_LOCK_OFF_LSB+:8];
+    end else if (dec_commit_s7) begin
+      dec_lock_sh  <= lock_sh;
+      dec_slip_sh  <= slip_sh;
+      dec_lock_on  <= lock_on;
+      dec_lock_off <= lock_off;
+    end
+  end
+
+  // exponential average, acc + ((target - acc) >>> shift)
+  // The new value lies between acc and target, so it needs no saturation.
+  function [ACC_W-1:0] average;
+    input [ACC_W-1:0] acc;
+    input [ACC_W-1:0] target;
+    input [3:0] shift;
+    reg signed [ACC_W:0] diff;
+    // the sum is taken modulo 2^ACC_W, so the top bit of the step drops out
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg signed [ACC_W:0] step;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      diff = {target[ACC_W-1], target} - {acc[ACC_W-1], acc};
+      step = diff >>> shift;
+      average = acc + step[ACC_W-1:0];
+    end
+  endfunction
+
+  // block sums times 256
+  wire [ACC_W-1:0] target_a = {dec_a_s7, 8'd0};
+  wire [ACC_W-1:0] target_b = {dec_b_s7, 8'd0};
+  wire [ACC_W-1:0] target_c = {dec_c_s7, 8'd0};
+
+  reg [ACC_W-1:0] dec_la;
+  reg [ACC_W-1:0] dec_lb;
+  reg [ACC_W-1:0] dec_sr;
+  reg [ACC_W-1:0] dec_si;
+
+  wire [ACC_W-1:0] la_next = average(dec_la, target_a, lock_sh);
+  wire [ACC_W-1:0] lb_next = average(dec_lb, target_b, lock_sh);
+  wire [ACC_W-1:0] sr_next = average(dec_sr, target_a, slip_sh);
+  wire [ACC_W-1:0] si_next = average(dec_si, target_c, slip_sh);
+
+  // lock hysteresis on the averages before the update
+  wire signed [LEVEL_W-1:0] la_level = {dec_la[ACC_W-1], dec_la, 8'd0};
+  wire signed [LEVEL_W-1:0] lb_wide = {{9{dec_lb[ACC_W-1]}}, dec_lb};
+  wire signed [LEVEL_W-1:0] on_level = $signed({{(LEVEL_W - 8) {1'b0}}, lock_on}) * lb_wide;
+  wire signed [LEVEL_W-1:0] off_level = $signed({{(LEVEL_W - 8) {1'b0}}, lock_off}) * lb_wide;
+
+  wire lb_positive = !dec_lb[ACC_W-1] && (|dec_lb);
+  wire lock_set = lb_positive && (la_level >= on_level);
+  wire lock_keep = la_level >= off_level;
+  wire locked_next = dec_locked ? lock_keep : lock_set;
+
+  // slip: SR negative after the update and SI crossing zero
+  wire si_cross = dec_si[ACC_W-1] ^ si_next[ACC_W-1];
+  wire slip_found = dec_locked && sr_next[ACC_W-1] && si_cross;
+
+  wire update = dec_valid_s7 && !pll_lock_clear;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_la     <= {ACC_W{1'b0}};
+      dec_lb     <= {ACC_W{1'b0}};
+      dec_sr     <= {ACC_W{1'b0}};
+      dec_si     <= {ACC_W{1'b0}};
+      dec_locked <= 1'b0;
+    end else if (pll_lock_clear) begin
+      dec_la     <= {ACC_W{1'b0}};
+      dec_lb     <= {ACC_W{1'b0}};
+      dec_sr     <= {ACC_W{1'b0}};
+      dec_si     <= {ACC_W{1'b0}};
+      dec_locked <= 1'b0;
+    end else if (dec_valid_s7) begin
+      dec_la     <= la_next;
+      dec_lb     <= lb_next;
+      dec_sr     <= sr_next;
+      dec_si     <= si_next;
+      dec_locked <= locked_next;
+    end
+  end
+
+  // events
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_lock_gained <= 1'b0;
+      dec_lock_lost   <= 1'b0;
+      dec_slip        <= 1'b0;
+      dec_slip_neg    <= 1'b0;
+    end else begin
+      dec_lock_gained <= update && !dec_locked && locked_next;
+      dec_lock_lost   <= update && dec_locked && !locked_next;
+      dec_slip        <= update && slip_found;
+      dec_slip_neg    <= update && slip_found && dec_si[ACC_W-1];
+    end
+  end
+
+  // A slip found at this edge is not yet visible to the slot packed at the same edge, so
+  // setting the flag takes priority over the take.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_slip_pending     <= 1'b0;
+      dec_slip_pending_neg <= 1'b0;
+    end else if (update && slip_found) begin
+      dec_slip_pending     <= 1'b1;
+      dec_slip_pending_neg <= dec_si[ACC_W-1];
+    end else if (dec_slip_take) begin
+      dec_slip_pending     <= 1'b0;
+      dec_slip_pending_neg <= 1'b0;
+    end
+  end
+
+endmodule
