@@ -1,0 +1,202 @@
+// Carrier PLL. Every lane forms its phase error and sensitivity at edge 6, the loop sums
+// them and scales the sensitivity at edge 7, and at edge 8 the delay-compensated PI filter
+// writes the phase step and the integrator while the acquisition sequencer steps.
+
+module lcr_pll (
+    clk,
+    rst_n,
+    rot_valid_s5,
+    rot_first_s5,
+    rot_gap_s5,
+    rot_commit_s5,
+    rot_data_s5,
+    csr_det_linear,
+    csr_fll_disable,
+    csr_gear,
+    csr_kp_acq_mant,
+    csr_kp_acq_exp,
+    csr_ki_acq_mant,
+    csr_ki_acq_exp,
+    csr_kp_trk_mant,
+    csr_kp_trk_exp,
+    csr_ki_trk_mant,
+    csr_ki_trk_exp,
+    csr_comp_m,
+    csr_gear_dwell,
+    csr_acq_timeout,
+    csr_unlock_n,
+    csr_enable,
+    csr_reacquire,
+    ing_running,
+    agc_settled,
+    dec_locked,
+    pll_delta,
+    pll_nu,
+    pll_state,
+    pll_gear_trk,
+    pll_lock_clear
+);
+
+  parameter LANES = 32;
+
+  // Only part of the shared definitions applies to this unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lcr_defs.vh"
+  `include "lcr_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer GEAR_W = 2;
+  localparam integer DWELL_W = 16;
+  localparam integer TIMEOUT_W = 24;
+  localparam integer UNLOCK_W = 16;
+
+  input clk;
+  input rst_n;
+  input rot_valid_s5;
+  // The loop treats the first slot of a stream like any other.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input rot_first_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input rot_gap_s5;
+  input rot_commit_s5;
+  input [LANES*LCR_LANE_SMP_W-1:0] rot_data_s5;
+  input csr_det_linear;
+  // FLL_DISABLE has no effect until the FLL is present, AGC always hands over to PLL_ACQ.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input csr_fll_disable;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [GEAR_W-1:0] csr_gear;
+  input [LCR_KMANT_W-1:0] csr_kp_acq_mant;
+  input [LCR_KEXP_W-1:0] csr_kp_acq_exp;
+  input [LCR_KMANT_W-1:0] csr_ki_acq_mant;
+  input [LCR_KEXP_W-1:0] csr_ki_acq_exp;
+  input [LCR_KMANT_W-1:0] csr_kp_trk_mant;
+  input [LCR_KEXP_W-1:0] csr_kp_trk_exp;
+  input [LCR_KMANT_W-1:0] csr_ki_trk_mant;
+  input [LCR_KEXP_W-1:0] csr_ki_trk_exp;
+  input [LCR_COMPM_W-1:0] csr_comp_m;
+  input [DWELL_W-1:0] csr_gear_dwell;
+  input [TIMEOUT_W-1:0] csr_acq_timeout;
+  input [UNLOCK_W-1:0] csr_unlock_n;
+  input csr_enable;
+  input csr_reacquire;
+  input ing_running;
+  input agc_settled;
+  input dec_locked;
+  output [LCR_PHASE_W-1:0] pll_delta;
+  output [LCR_NU_W-1:0] pll_nu;
+  output [LCR_STATE_W-1:0] pll_state;
+  output pll_gear_trk;
+  output pll_lock_clear;
+
+  // slot sideband
+  reg pll_valid_s6;
+  reg pll_gap_s6;
+  reg pll_commit_s6;
+  reg pll_valid_s7;
+  reg pll_gap_s7;
+  reg pll_commit_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pll_valid_s6  <= 1'b0;
+      pll_gap_s6    <= 1'b0;
+      pll_commit_s6 <= 1'b0;
+      pll_valid_s7  <= 1'b0;
+      pll_gap_s7    <= 1'b0;
+      pll_commit_s7 <= 1'b0;
+    end else begin
+      pll_valid_s6  <= rot_valid_s5;
+      pll_gap_s6    <= rot_gap_s5;
+      pll_commit_s6 <= rot_commit_s5;
+      pll_valid_s7  <= pll_valid_s6;
+      pll_gap_s7    <= pll_gap_s6;
+      pll_commit_s7 <= pll_commit_s6;
+    end
+  end
+
+  // detector select
+  reg  pll_det_linear_active;
+  wire pll_det_linear_used = rot_commit_s5 ? csr_det_linear : pll_det_linear_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pll_det_linear_active <= LCR_RST_LOOP_CFG[LCR_LOOP_DET_LINEAR];
+    end else if (rot_commit_s5) begin
+      pll_det_linear_active <= csr_det_linear;
+    end
+  end
+
+  // lane detectors
+  wire [ LANES*LCR_EPS_W-1:0] pll_eps_s6;
+  wire [LANES*LCR_SENS_W-1:0] pll_sens_s6;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      lcr_pll_det u_det (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .pll_det_linear(pll_det_linear_used),
+          .rot_lane_s5   (rot_data_s5[lane*LCR_LANE_SMP_W+:LCR_LANE_SMP_W]),
+          .pll_eps_s6    (pll_eps_s6[lane*LCR_EPS_W+:LCR_EPS_W]),
+          .pll_sens_s6   (pll_sens_s6[lane*LCR_SENS_W+:LCR_SENS_W])
+      );
+    end
+  endgenerate
+
+  // loop filter
+  wire pll_loop_run;
+  wire pll_nu_clear;
+  wire pll_trk_next;
+
+  lcr_pll_loop #(
+      .LANES(LANES)
+  ) u_loop (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pll_eps_s6     (pll_eps_s6),
+      .pll_sens_s6    (pll_sens_s6),
+      .pll_commit_s6  (pll_commit_s6),
+      .pll_loop_run   (pll_loop_run),
+      .pll_nu_clear   (pll_nu_clear),
+      .pll_trk_next   (pll_trk_next),
+      .csr_comp_m     (csr_comp_m),
+      .csr_kp_acq_mant(csr_kp_acq_mant),
+      .csr_kp_acq_exp (csr_kp_acq_exp),
+      .csr_ki_acq_mant(csr_ki_acq_mant),
+      .csr_ki_acq_exp (csr_ki_acq_exp),
+      .csr_kp_trk_mant(csr_kp_trk_mant),
+      .csr_kp_trk_exp (csr_kp_trk_exp),
+      .csr_ki_trk_mant(csr_ki_trk_mant),
+      .csr_ki_trk_exp (csr_ki_trk_exp),
+      .pll_delta      (pll_delta),
+      .pll_nu         (pll_nu)
+  );
+
+  // sequencer
+  lcr_pll_seq u_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pll_valid_s7   (pll_valid_s7),
+      .pll_gap_s7     (pll_gap_s7),
+      .pll_commit_s6  (pll_commit_s6),
+      .pll_commit_s7  (pll_commit_s7),
+      .csr_gear       (csr_gear),
+      .csr_gear_dwell (csr_gear_dwell),
+      .csr_acq_timeout(csr_acq_timeout),
+      .csr_unlock_n   (csr_unlock_n),
+      .csr_enable     (csr_enable),
+      .csr_reacquire  (csr_reacquire),
+      .ing_running    (ing_running),
+      .agc_settled    (agc_settled),
+      .dec_locked     (dec_locked),
+      .pll_loop_run   (pll_loop_run),
+      .pll_nu_clear   (pll_nu_clear),
+      .pll_trk_next   (pll_trk_next),
+      .pll_state      (pll_state),
+      .pll_gear_trk   (pll_gear_trk),
+      .pll_lock_clear (pll_lock_clear)
+  );
+
+endmodule

@@ -1,0 +1,99 @@
+// One lane of the carrier phase detector: tanh or linear error, and I^2 - Q^2.
+
+module lcr_pll_det (
+    clk,
+    rst_n,
+    pll_det_linear,
+    rot_lane_s5,
+    pll_eps_s6,
+    pll_sens_s6
+);
+
+  // Only part of the shared definitions applies to this unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lcr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer MAG_W = LCR_SMP_W + 1;
+  localparam integer COARSE_W = MAG_W - 2;
+  localparam integer FACTOR_W = LCR_SMP_W + 1;
+  localparam integer PROD_W = 2 * LCR_SMP_W;
+  localparam integer SQUARE_W = 2 * LCR_SMP_W;
+  localparam integer LIN_W = PROD_W - 4;
+
+  localparam signed [PROD_W-1:0] TANH_HALF = 16;
+  localparam signed [PROD_W-1:0] TANH_HALF_FLIP = 15;
+  localparam signed [PROD_W-1:0] LIN_HALF = 8;
+  localparam signed [SQUARE_W-1:0] SENS_HALF = 32;
+  localparam signed [LIN_W-1:0] EPS_MAX = (1 << (LCR_EPS_W - 1)) - 1;
+  localparam signed [LIN_W-1:0] EPS_MIN = -(1 << (LCR_EPS_W - 1));
+  localparam [COARSE_W-1:0] ADDR_MAX = (1 << LCR_TANH_ADDR_W) - 1;
+
+  input clk;
+  input rst_n;
+  input pll_det_linear;
+  input [LCR_LANE_SMP_W-1:0] rot_lane_s5;
+  output reg [LCR_EPS_W-1:0] pll_eps_s6;
+  output reg [LCR_SENS_W-1:0] pll_sens_s6;
+
+  wire signed [LCR_SMP_W-1:0] pll_i = rot_lane_s5[LCR_SMP_W-1:0];
+  wire signed [LCR_SMP_W-1:0] pll_q = rot_lane_s5[LCR_LANE_SMP_W-1:LCR_SMP_W];
+  wire pll_i_neg = pll_i[LCR_SMP_W-1];
+
+  // Only the upper bits of these values are used, the rest is rounded or shifted away.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MAG_W-1:0] pll_i_mag;
+  wire signed [PROD_W-1:0] pll_tanh_sum;
+  wire signed [PROD_W-1:0] pll_lin_sum;
+  wire signed [SQUARE_W-1:0] pll_sens_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // table lookup
+  wire signed [MAG_W-1:0] pll_i_wide = {pll_i[LCR_SMP_W-1], pll_i};
+  assign pll_i_mag = pll_i_neg ? -pll_i_wide : pll_i_wide;
+  wire [COARSE_W-1:0] pll_i_coarse = pll_i_mag[MAG_W-1:2];
+  wire [LCR_TANH_ADDR_W-1:0] pll_tanh_addr =
+      (pll_i_coarse > ADDR_MAX) ? ADDR_MAX[LCR_TANH_ADDR_W-1:0] : pll_i_coarse[LCR_TANH_ADDR_W-1:0];
+  wire [LCR_TANH_W-1:0] pll_tanh;
+
+  lcr_tanh_rom u_tanh (
+      .addr (pll_tanh_addr),
+      .value(pll_tanh)
+  );
+
+  // error product
+  // Both detectors share one multiplier. For tanh with I < 0 we multiply by -Q and
+  // round with a bias of 15, which equals -rnd(Q t, 5) including the ties.
+  wire signed [FACTOR_W-1:0] pll_q_wide = {pll_q[LCR_SMP_W-1], pll_q};
+  wire pll_flip = !pll_det_linear && pll_i_neg;
+  wire signed [FACTOR_W-1:0] pll_err_a = pll_flip ? -pll_q_wide : pll_q_wide;
+  wire signed [FACTOR_W-1:0] pll_err_b =
+      pll_det_linear ? {pll_i[LCR_SMP_W-1], pll_i} : {{(FACTOR_W - LCR_TANH_W) {1'b0}}, pll_tanh};
+  wire signed [PROD_W-1:0] pll_err_prod = pll_err_a * pll_err_b;
+
+  assign pll_tanh_sum = pll_err_prod + (pll_flip ? TANH_HALF_FLIP : TANH_HALF);
+  assign pll_lin_sum  = pll_err_prod + LIN_HALF;
+  wire [LCR_EPS_W-1:0] pll_tanh_eps = pll_tanh_sum[LCR_EPS_W+4:5];
+  wire signed [LIN_W-1:0] pll_lin_rnd = pll_lin_sum[PROD_W-1:4];
+  wire signed [LCR_EPS_W-1:0] pll_lin_eps =
+      (pll_lin_rnd > EPS_MAX) ? EPS_MAX[LCR_EPS_W-1:0] :
+      (pll_lin_rnd < EPS_MIN) ? EPS_MIN[LCR_EPS_W-1:0] : pll_lin_rnd[LCR_EPS_W-1:0];
+  wire [LCR_EPS_W-1:0] pll_eps = pll_det_linear ? pll_lin_eps : pll_tanh_eps;
+
+  // sensitivity
+  wire signed [SQUARE_W-1:0] pll_i_sq = pll_i * pll_i;
+  wire signed [SQUARE_W-1:0] pll_q_sq = pll_q * pll_q;
+  assign pll_sens_sum = pll_i_sq - pll_q_sq + SENS_HALF;
+  wire [LCR_SENS_W-1:0] pll_sens = pll_sens_sum[LCR_SENS_W+5:6];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pll_eps_s6  <= {LCR_EPS_W{1'b0}};
+      pll_sens_s6 <= {LCR_SENS_W{1'b0}};
+    end else begin
+      pll_eps_s6  <= pll_eps;
+      pll_sens_s6 <= pll_sens;
+    end
+  end
+
+endmodule
