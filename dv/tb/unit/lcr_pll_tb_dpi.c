@@ -1,0 +1,894 @@
+/* DPI side of the lcr_pll unit testbench: stimulus, reference loop and sequencer */
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "lcr_fx_int.h"
+#include "lcr_rng.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define HISTORY LCR_FX_DELTA_HISTORY
+#define COMMIT_SPACING 9
+#define COMMIT_HOLDOFF 2000
+#define STAGES_AFTER_S5 3
+#define GEAR_ACQ 1
+#define GEAR_TRK 2
+#define COMP_SHIFT 17
+
+/* register reset values from the interface specification */
+static const uint32_t spec_reset[LCR_FX_CFG_COUNT] = {
+    0x00000000u, 0x000E0A0Au, 0x00140DB5u, 0x000D0A0Au, 0x00120DB5u,
+    0x00000099u, 0x00000400u, 0x00000000u, 0x00000100u, 0x00000440u,
+    0x00400A62u, 0x00408068u, 0x00000080u,
+};
+
+/* inputs of lcr_pll in one cycle */
+typedef struct {
+    int rst_n;
+    int valid;
+    int first;
+    int gap;
+    int commit;
+    int in_i[LCR_FX_MAX_LANES];
+    int in_q[LCR_FX_MAX_LANES];
+    lcr_fx_cfg_t shadow;
+    int enable;
+    int reacquire;
+    int running;
+    int settled;
+    int locked;
+} stimulus_t;
+
+typedef struct {
+    int valid;
+    int gap;
+    int commit;
+} slot_tag_t;
+
+/* registers of the reference, named after the stage that writes them */
+typedef struct {
+    uint32_t cfg_det[LCR_FX_CFG_COUNT];
+    uint32_t cfg_sum[LCR_FX_CFG_COUNT];
+    uint32_t cfg_loop[LCR_FX_CFG_COUNT];
+    slot_tag_t s6;
+    int eps[LCR_FX_MAX_LANES];
+    int sens[LCR_FX_MAX_LANES];
+    slot_tag_t s7;
+    int64_t error_sum;
+    int64_t sens_hat;
+    int32_t delta[HISTORY];
+    int64_t nu_step[HISTORY];
+    int64_t nu;
+    int state;
+    int gear_trk;
+    int lock_clear;
+    uint32_t dwell;
+    uint32_t acq_slots;
+    uint32_t unlocked_slots;
+    int lock_gained;
+    int reset_gains;
+} reference_t;
+
+/* last loop step, for the mismatch report */
+typedef struct {
+    int ran;
+    int64_t error_sum;
+    int64_t sens_hat;
+    int64_t dsum;
+    int64_t nu_term;
+    int64_t x;
+    int64_t ec;
+    uint32_t kp;
+    uint32_t ki;
+    const char *cause;
+} step_trace_t;
+
+enum {
+    CORNER_EC_SAT,
+    CORNER_SHAT_SAT,
+    CORNER_NU_TERM_SAT,
+    CORNER_DELTA_WRAP,
+    CORNER_NU_WRAP,
+    CORNER_LINEAR_SAT,
+    CORNER_I_MIN,
+    CORNER_BIG_EXP,
+    CORNER_RESET_GAINS,
+    CORNER_COMMIT_GAINS,
+    CORNER_COMMIT_COMP,
+    CORNER_COMMIT_DET,
+    CORNER_HISTORY_HOLE,
+    CORNER_FORCE_ACQ_IN_TRACK,
+    CORNER_FORCE_TRK_IN_ACQ,
+    CORNER_IDLE,
+    CORNER_AGC,
+    CORNER_ACQ,
+    CORNER_TRACK,
+    CORNER_TO_TRACK,
+    CORNER_REACQ_CMD,
+    CORNER_REACQ_GAP,
+    CORNER_REACQ_UNLOCK,
+    CORNER_REACQ_TIMEOUT,
+    CORNER_DISABLE_IN_LOOP,
+    CORNER_COUNT
+};
+
+static const char *const corner_name[CORNER_COUNT] = {
+    "E_c saturated",
+    "S_hat clamped",
+    "integrator term clamped",
+    "delta wrapped",
+    "nu wrapped",
+    "linear detector saturated",
+    "I = -512",
+    "gain exponent 24 or more",
+    "loop step on the reset gains",
+    "commit changing gains in the loop",
+    "commit changing COMP_M",
+    "commit changing the detector",
+    "invalid slot in the delta history",
+    "acquisition gains forced in TRACK",
+    "tracking gains forced in PLL_ACQ",
+    "state IDLE",
+    "state AGC",
+    "state PLL_ACQ",
+    "state TRACK",
+    "PLL_ACQ to TRACK",
+    "reacquire by command",
+    "reacquire by gap",
+    "reacquire by lock loss",
+    "reacquire by timeout",
+    "ENABLE cleared in the loop",
+};
+
+/* stimulus regime, redrawn at random intervals */
+typedef struct {
+    int left;
+    int valid_percent;
+    int gap_percent;
+    int sample_mode;
+    int amplitude;
+    int noise;
+    int lock_toggle;
+    int lock_bias;
+    int reacquire_per_mille;
+    int commit_per_mille;
+    int scramble_percent;
+} regime_t;
+
+typedef struct {
+    int lanes;
+    int cycles;
+    lcr_rng rng;
+    regime_t regime;
+    stimulus_t in;
+    reference_t ref;
+    step_trace_t trace;
+    long corner[CORNER_COUNT];
+    int prev_valid;
+    int since_commit;
+    int off_left;
+    int reset_at;
+    int reset_left;
+    int cycle;
+    uint32_t slot_valid_history;
+    lcr_fx_t *model;
+    lcr_fx_state_t model_next;
+} bench_t;
+
+static bench_t bench;
+
+static uint32_t draw(uint32_t n)
+{
+    return n ? (uint32_t)(lcr_rng_next(&bench.rng) % n) : 0u;
+}
+
+static int chance(int percent)
+{
+    return (int)draw(100) < percent;
+}
+
+static int chance_per_mille(int per_mille)
+{
+    return (int)draw(1000) < per_mille;
+}
+
+static int clamp_sample(int v)
+{
+    return v > 511 ? 511 : (v < -512 ? -512 : v);
+}
+
+static uint32_t field(const uint32_t *cfg, int index, int lsb, int width)
+{
+    return lcr_fx_field(cfg[index], lsb, width);
+}
+
+/* Stimulus */
+
+static uint32_t random_gain(void)
+{
+    static const uint32_t special_mant[] = {0u, 1u, 4095u, 2048u, 2570u, 3509u};
+    uint32_t mant, exponent;
+    uint32_t pick = draw(10);
+
+    mant = pick < 2 ? special_mant[draw(6)] : draw(4096);
+    pick = draw(10);
+    if (pick < 4)
+        exponent = 10 + draw(11);
+    else if (pick < 7)
+        exponent = 21 + draw(11);
+    else
+        exponent = draw(10);
+    return (exponent << 16) | mant;
+}
+
+static void scramble_shadow(lcr_fx_cfg_t *shadow, int fields)
+{
+    for (int n = 0; n < fields; n++) {
+        uint32_t *reg = shadow->reg;
+        uint32_t pick = draw(9);
+        uint32_t gear;
+
+        switch (pick) {
+        case 0:
+            gear = draw(10) < 6 ? 0u : 1u + draw(2);
+            reg[LCR_FX_CFG_LOOP] = (gear << 2) | draw(4);
+            break;
+        case 1:
+            reg[LCR_FX_CFG_KP_ACQ] = random_gain();
+            break;
+        case 2:
+            reg[LCR_FX_CFG_KI_ACQ] = random_gain();
+            break;
+        case 3:
+            reg[LCR_FX_CFG_KP_TRK] = random_gain();
+            break;
+        case 4:
+            reg[LCR_FX_CFG_KI_TRK] = random_gain();
+            break;
+        case 5: {
+            static const uint32_t special_comp[] = {0u, 1u, 1023u, 201u, 153u, 512u};
+            reg[LCR_FX_CFG_COMP] = draw(3) ? draw(1024) : special_comp[draw(6)];
+            break;
+        }
+        case 6:
+            reg[LCR_FX_CFG_GEAR_DWELL] = draw(20) ? draw(40) : (draw(2) ? 0u : 0xFFFFu);
+            break;
+        case 7:
+            reg[LCR_FX_CFG_ACQ_TIMEOUT] = draw(2) ? 0u : (draw(10) ? 1u + draw(150) : 0xFFFFFFu);
+            break;
+        default:
+            reg[LCR_FX_CFG_UNLOCK_N] = draw(10) ? draw(40) : 0xFFFFu;
+            break;
+        }
+    }
+}
+
+static void new_regime(void)
+{
+    regime_t *r = &bench.regime;
+    static const int valid_choice[] = {100, 100, 97, 90, 60, 20};
+    static const int amplitude_choice[] = {8, 64, 64, 128, 300, 511};
+
+    r->left = 50 + (int)draw(1500);
+    r->valid_percent = valid_choice[draw(6)];
+    r->gap_percent = (int)draw(4) * 30;
+    r->sample_mode = (int)draw(6);
+    r->amplitude = amplitude_choice[draw(6)];
+    r->noise = draw(2) ? 1 + (int)draw(4) : (int)draw(64);
+    r->lock_toggle = (int)draw(4) == 0 ? 200 : (int)draw(30);
+    r->lock_bias = (int)draw(101);
+    r->reacquire_per_mille = draw(3) ? 0 : 1 + (int)draw(5);
+    r->commit_per_mille = draw(4) ? 2 + (int)draw(20) : 0;
+    r->scramble_percent = (int)draw(5);
+}
+
+/* Sample pairs: uniform, extremes, low-noise BPSK at a common phase, and a mix. */
+static void draw_samples(void)
+{
+    const regime_t *r = &bench.regime;
+    static const int extreme[] = {-512, 511, 0, -511, 1, -1, 255, -256};
+    uint32_t phase = draw(1024);
+    int turn = (int)(phase >> 8);
+    int along = r->amplitude;
+    int across = (int)(((int64_t)r->amplitude * (int)(phase & 255u)) >> 8);
+
+    for (int k = 0; k < bench.lanes; k++) {
+        int i, q;
+        int mode = r->sample_mode == 5 ? (int)draw(5) : r->sample_mode;
+
+        switch (mode) {
+        case 0:
+            i = (int)draw(1024) - 512;
+            q = (int)draw(1024) - 512;
+            break;
+        case 1:
+            i = extreme[draw(8)];
+            q = extreme[draw(8)];
+            break;
+        case 2:
+        case 3: {
+            int sign = draw(2) ? 1 : -1;
+            int a = sign * along, b = sign * across;
+            int noise_i = (int)draw(2 * r->noise + 1) - r->noise;
+            int noise_q = (int)draw(2 * r->noise + 1) - r->noise;
+            if (mode == 3)
+                turn = 1;
+            i = turn == 0 ? a : (turn == 1 ? -b : (turn == 2 ? -a : b));
+            q = turn == 0 ? b : (turn == 1 ? a : (turn == 2 ? -b : -a));
+            i = clamp_sample(i + noise_i);
+            q = clamp_sample(q + noise_q);
+            break;
+        }
+        default:
+            i = draw(2) ? -512 : 511;
+            q = (int)draw(1024) - 512;
+            break;
+        }
+        bench.in.in_i[k] = i;
+        bench.in.in_q[k] = q;
+    }
+}
+
+static void draw_controls(void)
+{
+    stimulus_t *in = &bench.in;
+    const regime_t *r = &bench.regime;
+
+    /* ENABLE drops now and then, and the stream restarts after it */
+    if (bench.off_left > 0) {
+        bench.off_left--;
+        in->enable = bench.off_left == 0;
+    } else if (chance_per_mille(1) && draw(3) == 0) {
+        bench.off_left = 1 + (int)draw(30);
+        in->enable = 0;
+    } else {
+        in->enable = 1;
+    }
+    if (!in->enable)
+        in->running = draw(20) == 0;
+    else if (!in->running)
+        in->running = draw(8) == 0;
+    else
+        in->running = draw(2000) != 0;
+
+    if (draw(150) == 0)
+        in->settled = !in->settled;
+    if ((int)draw(1000) < r->lock_toggle)
+        in->locked = (int)draw(100) < r->lock_bias;
+    in->reacquire = chance_per_mille(r->reacquire_per_mille);
+}
+
+static void draw_slot(void)
+{
+    stimulus_t *in = &bench.in;
+    const regime_t *r = &bench.regime;
+
+    in->valid = chance(r->valid_percent);
+    in->gap = 0;
+    in->first = 0;
+    if (in->valid) {
+        in->gap = (!bench.prev_valid && chance(r->gap_percent)) || draw(500) == 0;
+        in->first = !in->gap && draw(400) == 0;
+    }
+    bench.prev_valid = in->valid;
+    draw_samples();
+}
+
+/* Shadow fields stay put while a marker is in the three stages that load them. */
+static void draw_commit(void)
+{
+    stimulus_t *in = &bench.in;
+    const regime_t *r = &bench.regime;
+
+    in->commit = 0;
+    bench.since_commit++;
+    if (bench.since_commit >= COMMIT_SPACING && chance_per_mille(r->commit_per_mille)) {
+        in->commit = 1;
+        bench.since_commit = 0;
+        if (draw(5))
+            scramble_shadow(&in->shadow, 1 + (int)draw(6));
+    } else if ((bench.since_commit < 0 || bench.since_commit >= STAGES_AFTER_S5)
+               && chance(r->scramble_percent)) {
+        scramble_shadow(&in->shadow, 1);
+    }
+}
+
+static void draw_cycle(void)
+{
+    if (--bench.regime.left <= 0)
+        new_regime();
+
+    if (bench.cycle < 3) {
+        bench.in.rst_n = 0;
+    } else if (bench.cycle == bench.reset_at) {
+        bench.in.rst_n = 0;
+        bench.reset_left = 1 + (int)draw(3);
+        bench.since_commit = -COMMIT_HOLDOFF;
+    } else if (bench.reset_left > 0) {
+        bench.reset_left--;
+        bench.in.rst_n = bench.reset_left == 0;
+    } else {
+        bench.in.rst_n = 1;
+    }
+    draw_controls();
+    draw_slot();
+    draw_commit();
+}
+
+/* Reference */
+
+static void reference_reset(reference_t *ref)
+{
+    memset(ref, 0, sizeof(*ref));
+    memcpy(ref->cfg_det, spec_reset, sizeof(spec_reset));
+    memcpy(ref->cfg_sum, spec_reset, sizeof(spec_reset));
+    memcpy(ref->cfg_loop, spec_reset, sizeof(spec_reset));
+    ref->state = LCR_FX_ST_IDLE;
+    ref->lock_clear = 1;
+    ref->reset_gains = 1;
+}
+
+static uint32_t count_up(uint32_t count)
+{
+    return count == 0xFFFFFFFFu ? count : count + 1u;
+}
+
+static int in_loop(int state)
+{
+    return state == LCR_FX_ST_PLL_ACQ || state == LCR_FX_ST_TRACK;
+}
+
+static int differs(const uint32_t *a, const uint32_t *b, int index, uint32_t mask)
+{
+    return ((a[index] ^ b[index]) & mask) != 0;
+}
+
+/* Sequencer rules in priority order, with FLL and fades absent. */
+static void sequencer_step(const reference_t *cur, const stimulus_t *in, const uint32_t *cfg,
+                           reference_t *next)
+{
+    int state = cur->state;
+    int next_state = state;
+    int restart = 0;
+    int valid = cur->s7.valid;
+    int locked = in->locked && !cur->lock_clear;
+    uint32_t dwell = field(cfg, LCR_FX_CFG_GEAR_DWELL, 0, 16);
+    uint32_t timeout = field(cfg, LCR_FX_CFG_ACQ_TIMEOUT, 0, 24);
+    uint32_t unlock_n = field(cfg, LCR_FX_CFG_UNLOCK_N, 0, 16);
+
+    bench.trace.cause = "";
+    if (!in->enable) {
+        next_state = LCR_FX_ST_IDLE;
+        if (in_loop(state))
+            bench.corner[CORNER_DISABLE_IN_LOOP]++;
+    } else if (in_loop(state)) {
+        const char *cause = NULL;
+
+        if (in->reacquire)
+            cause = "reacquire";
+        else if (valid && cur->s7.gap)
+            cause = "gap";
+
+        if (valid) {
+            next->lock_gained = cur->lock_gained || locked;
+            if (locked)
+                next->unlocked_slots = 0;
+            else if (cur->lock_gained)
+                next->unlocked_slots = count_up(cur->unlocked_slots);
+            if (!cause && !locked && cur->lock_gained && next->unlocked_slots >= unlock_n)
+                cause = "unlock";
+
+            if (state == LCR_FX_ST_PLL_ACQ && !next->lock_gained) {
+                next->acq_slots = count_up(cur->acq_slots);
+                if (!cause && timeout != 0 && next->acq_slots >= timeout)
+                    cause = "timeout";
+            }
+            if (state == LCR_FX_ST_PLL_ACQ)
+                next->dwell = locked ? count_up(cur->dwell) : 0;
+        }
+
+        if (cause) {
+            next_state = LCR_FX_ST_PLL_ACQ;
+            restart = 1;
+            bench.trace.cause = cause;
+            if (!strcmp(cause, "reacquire"))
+                bench.corner[CORNER_REACQ_CMD]++;
+            else if (!strcmp(cause, "gap"))
+                bench.corner[CORNER_REACQ_GAP]++;
+            else if (!strcmp(cause, "unlock"))
+                bench.corner[CORNER_REACQ_UNLOCK]++;
+            else
+                bench.corner[CORNER_REACQ_TIMEOUT]++;
+        } else if (state == LCR_FX_ST_PLL_ACQ && valid && locked && next->dwell >= dwell) {
+            next_state = LCR_FX_ST_TRACK;
+            bench.corner[CORNER_TO_TRACK]++;
+        }
+    } else if (state == LCR_FX_ST_IDLE) {
+        if (in->running)
+            next_state = LCR_FX_ST_AGC;
+    } else if (state == LCR_FX_ST_AGC) {
+        if (in->settled) {
+            next_state = LCR_FX_ST_PLL_ACQ;
+            restart = 1;
+        }
+    }
+
+    if (restart) {
+        next->dwell = 0;
+        next->acq_slots = 0;
+        next->unlocked_slots = 0;
+        next->lock_gained = 0;
+    }
+    next->state = next_state;
+    next->lock_clear = next_state == LCR_FX_ST_IDLE || next_state == LCR_FX_ST_AGC || restart;
+}
+
+static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t *next)
+{
+    const uint32_t *cfg;
+    int gear, trk, enabled;
+    int32_t delta = 0;
+    int64_t nu_step = 0;
+
+    if (cur->s7.commit) {
+        memcpy(next->cfg_loop, in->shadow.reg, sizeof(next->cfg_loop));
+        next->reset_gains = 0;
+        if (in_loop(cur->state)
+            && (differs(cur->cfg_loop, next->cfg_loop, LCR_FX_CFG_KP_ACQ, 0x001F0FFFu)
+                || differs(cur->cfg_loop, next->cfg_loop, LCR_FX_CFG_KI_ACQ, 0x001F0FFFu)
+                || differs(cur->cfg_loop, next->cfg_loop, LCR_FX_CFG_KP_TRK, 0x001F0FFFu)
+                || differs(cur->cfg_loop, next->cfg_loop, LCR_FX_CFG_KI_TRK, 0x001F0FFFu)))
+            bench.corner[CORNER_COMMIT_GAINS]++;
+    }
+    cfg = next->cfg_loop;
+    gear = (int)field(cfg, LCR_FX_CFG_LOOP, 2, 2);
+    trk = gear == GEAR_TRK || (gear != GEAR_ACQ && cur->state == LCR_FX_ST_TRACK);
+    enabled = in->enable && cur->state != LCR_FX_ST_IDLE;
+
+    memset(&bench.trace, 0, sizeof(bench.trace));
+    if (cur->s7.valid && in_loop(cur->state)) {
+        uint32_t kp = cfg[trk ? LCR_FX_CFG_KP_TRK : LCR_FX_CFG_KP_ACQ];
+        uint32_t ki = cfg[trk ? LCR_FX_CFG_KI_TRK : LCR_FX_CFG_KI_ACQ];
+        int64_t weighted = 0, raw;
+
+        bench.trace.ran = 1;
+        bench.trace.error_sum = cur->error_sum;
+        bench.trace.sens_hat = cur->sens_hat;
+        bench.trace.kp = kp;
+        bench.trace.ki = ki;
+        bench.trace.dsum = lcr_fx_pll_dsum(cur->delta, cur->nu_step, bench.lanes);
+        bench.trace.x = lcr_fx_rnd(cur->sens_hat * bench.trace.dsum, COMP_SHIFT);
+        bench.trace.ec = lcr_fx_sat(cur->error_sum - bench.trace.x, 20);
+        lcr_fx_pll_filter(cur->error_sum, cur->sens_hat, bench.trace.dsum, kp, ki, &delta,
+                          &nu_step);
+
+        /* corners of this step */
+        for (int j = 1; j < HISTORY; j++)
+            weighted += j * cur->nu_step[j];
+        raw = lcr_fx_asr(bench.lanes * weighted, 26);
+        bench.trace.nu_term = lcr_fx_sat(raw, 24);
+        if (raw != bench.trace.nu_term)
+            bench.corner[CORNER_NU_TERM_SAT]++;
+        if (bench.trace.ec != cur->error_sum - bench.trace.x)
+            bench.corner[CORNER_EC_SAT]++;
+        if (lcr_fx_field(kp, 16, 5) >= 24 || lcr_fx_field(ki, 16, 5) >= 24)
+            bench.corner[CORNER_BIG_EXP]++;
+        if (next->reset_gains)
+            bench.corner[CORNER_RESET_GAINS]++;
+        raw = lcr_fx_rnd(bench.trace.ec * (int64_t)lcr_fx_field(kp, 0, 12)
+                             * ((int64_t)1 << lcr_fx_field(kp, 16, 5)), 12);
+        if (raw != (int64_t)delta)
+            bench.corner[CORNER_DELTA_WRAP]++;
+        if (enabled && cur->nu + nu_step != lcr_fx_wrap(cur->nu + nu_step, 48))
+            bench.corner[CORNER_NU_WRAP]++;
+        if ((bench.slot_valid_history & 0x1Fu) != 0x1Fu && (bench.slot_valid_history & 0x1Fu))
+            bench.corner[CORNER_HISTORY_HOLE]++;
+        if (gear == GEAR_ACQ && cur->state == LCR_FX_ST_TRACK)
+            bench.corner[CORNER_FORCE_ACQ_IN_TRACK]++;
+        if (gear == GEAR_TRK && cur->state == LCR_FX_ST_PLL_ACQ)
+            bench.corner[CORNER_FORCE_TRK_IN_ACQ]++;
+    }
+
+    /* a cleared integrator took no step, so its history entry is 0 */
+    if (!enabled)
+        nu_step = 0;
+    for (int j = HISTORY - 1; j > 0; j--) {
+        next->delta[j] = cur->delta[j - 1];
+        next->nu_step[j] = cur->nu_step[j - 1];
+    }
+    next->delta[0] = delta;
+    next->nu_step[0] = nu_step;
+    next->nu = enabled ? lcr_fx_wrap(cur->nu + nu_step, 48) : 0;
+    next->gear_trk = trk;
+
+    sequencer_step(cur, in, cfg, next);
+}
+
+static void sums_step(const reference_t *cur, const stimulus_t *in, reference_t *next)
+{
+    int64_t e = 0, s = 0;
+    int comp_m;
+
+    if (cur->s6.commit) {
+        memcpy(next->cfg_sum, in->shadow.reg, sizeof(next->cfg_sum));
+        if (differs(cur->cfg_sum, next->cfg_sum, LCR_FX_CFG_COMP, 0x3FFu))
+            bench.corner[CORNER_COMMIT_COMP]++;
+    }
+    comp_m = (int)field(next->cfg_sum, LCR_FX_CFG_COMP, 0, 10);
+    for (int k = 0; k < bench.lanes; k++) {
+        e += cur->eps[k];
+        s += cur->sens[k];
+    }
+    next->s7 = cur->s6;
+    next->error_sum = e;
+    next->sens_hat = lcr_fx_pll_shat(s, comp_m);
+    if (cur->s6.valid && lcr_fx_rnd(s * comp_m, 8) != next->sens_hat)
+        bench.corner[CORNER_SHAT_SAT]++;
+}
+
+static void detector_step(const stimulus_t *in, reference_t *next)
+{
+    int linear;
+
+    if (in->commit) {
+        if (differs(next->cfg_det, in->shadow.reg, LCR_FX_CFG_LOOP, 1u))
+            bench.corner[CORNER_COMMIT_DET]++;
+        memcpy(next->cfg_det, in->shadow.reg, sizeof(next->cfg_det));
+    }
+    linear = (int)field(next->cfg_det, LCR_FX_CFG_LOOP, 0, 1);
+    for (int k = 0; k < bench.lanes; k++) {
+        int i = in->in_i[k], q = in->in_q[k];
+
+        next->eps[k] = lcr_fx_pll_eps(i, q, linear);
+        next->sens[k] = lcr_fx_pll_sens(i, q);
+        if (in->valid && linear && lcr_fx_rnd((int64_t)q * i, 4) != next->eps[k])
+            bench.corner[CORNER_LINEAR_SAT]++;
+        if (in->valid && i == -512)
+            bench.corner[CORNER_I_MIN]++;
+    }
+    next->s6.valid = in->valid;
+    next->s6.gap = in->gap;
+    next->s6.commit = in->commit;
+}
+
+static void reference_clock(void)
+{
+    reference_t next;
+
+    if (!bench.in.rst_n) {
+        reference_reset(&bench.ref);
+        bench.slot_valid_history = 0;
+        return;
+    }
+    next = bench.ref;
+    loop_step(&bench.ref, &bench.in, &next);
+    bench.slot_valid_history = (bench.slot_valid_history << 1)
+                               | (uint32_t)(bench.ref.s7.valid && in_loop(bench.ref.state));
+    sums_step(&bench.ref, &bench.in, &next);
+    detector_step(&bench.in, &next);
+    bench.ref = next;
+
+    switch (bench.ref.state) {
+    case LCR_FX_ST_IDLE:
+        bench.corner[CORNER_IDLE]++;
+        break;
+    case LCR_FX_ST_AGC:
+        bench.corner[CORNER_AGC]++;
+        break;
+    case LCR_FX_ST_PLL_ACQ:
+        bench.corner[CORNER_ACQ]++;
+        break;
+    case LCR_FX_ST_TRACK:
+        bench.corner[CORNER_TRACK]++;
+        break;
+    default:
+        break;
+    }
+}
+
+/* The model's own lcr_pll step runs beside the reference as a second opinion. */
+static void model_reset(void)
+{
+    lcr_fx_pll_reset(&bench.model->cur.pll);
+    memcpy(bench.model->cur.pll.s6.cfg.reg, spec_reset, sizeof(spec_reset));
+    memcpy(bench.model->cur.pll.s7.cfg.reg, spec_reset, sizeof(spec_reset));
+}
+
+static void model_clock(void)
+{
+    lcr_fx_t *fx = bench.model;
+    lcr_fx_tag_t *s5 = &fx->cur.nco.s5;
+    lcr_fx_pll_t *pll = &fx->cur.pll;
+
+    if (!bench.in.rst_n) {
+        model_reset();
+        return;
+    }
+    memset(s5, 0, sizeof(*s5));
+    s5->valid = bench.in.valid;
+    s5->first = bench.in.first;
+    s5->gap = bench.in.gap;
+    s5->commit = bench.in.commit;
+    s5->cfg = bench.in.commit ? bench.in.shadow : pll->s6.cfg;
+    for (int k = 0; k < bench.lanes; k++) {
+        fx->cur.nco.out_i[k] = bench.in.in_i[k];
+        fx->cur.nco.out_q[k] = bench.in.in_q[k];
+    }
+    fx->cur.csr.enable = bench.in.enable;
+    fx->cur.csr.reacquire = bench.in.reacquire;
+    fx->cur.ing.running = bench.in.running;
+    fx->cur.agc.settled = bench.in.settled;
+    fx->cur.dec.locked = bench.in.locked;
+
+    bench.model_next.pll = *pll;
+    lcr_fx_pll_clock(fx, &bench.model_next);
+    *pll = bench.model_next.pll;
+}
+
+/* DPI */
+
+void lcr_pll_tb_start(int lanes, int seed, int cycles)
+{
+    memset(&bench, 0, sizeof(bench));
+    bench.lanes = lanes;
+    bench.cycles = cycles;
+    lcr_rng_seed(&bench.rng, (uint64_t)seed * 0x9E3779B97F4A7C15ull + 0x5Eull);
+    lcr_fx_pll_tables_init();
+    memcpy(bench.in.shadow.reg, spec_reset, sizeof(spec_reset));
+    scramble_shadow(&bench.in.shadow, 12);
+    bench.in.enable = 1;
+    bench.reset_at = cycles / 2 + (int)draw((uint32_t)(cycles / 4 + 1));
+    bench.since_commit = -COMMIT_HOLDOFF;
+    new_regime();
+    reference_reset(&bench.ref);
+    bench.model = lcr_fx_new(lanes);
+    if (bench.model)
+        model_reset();
+}
+
+/* Draws the inputs of the next cycle and steps both references over its edge. */
+void lcr_pll_tb_next(void)
+{
+    draw_cycle();
+    reference_clock();
+    if (bench.model)
+        model_clock();
+    bench.cycle++;
+}
+
+void lcr_pll_tb_controls(int *rst_n, int *valid, int *first, int *gap, int *commit, int *enable,
+                         int *reacquire, int *running, int *settled, int *locked)
+{
+    *rst_n = bench.in.rst_n;
+    *valid = bench.in.valid;
+    *first = bench.in.first;
+    *gap = bench.in.gap;
+    *commit = bench.in.commit;
+    *enable = bench.in.enable;
+    *reacquire = bench.in.reacquire;
+    *running = bench.in.running;
+    *settled = bench.in.settled;
+    *locked = bench.in.locked;
+}
+
+/* I in the low 10 bits, Q in the high 10 bits */
+int lcr_pll_tb_lane(int lane)
+{
+    return (bench.in.in_i[lane] & 0x3FF) | ((bench.in.in_q[lane] & 0x3FF) << 10);
+}
+
+int lcr_pll_tb_shadow(int index)
+{
+    return (int)bench.in.shadow.reg[index];
+}
+
+void lcr_pll_tb_expected(long long *delta, long long *nu, int *state, int *gear_trk,
+                         int *lock_clear)
+{
+    *delta = (long long)(uint32_t)bench.ref.delta[0];
+    *nu = (long long)((uint64_t)bench.ref.nu & 0xFFFFFFFFFFFFull);
+    *state = bench.ref.state;
+    *gear_trk = bench.ref.gear_trk;
+    *lock_clear = bench.ref.lock_clear;
+}
+
+/* Returns 1 when the model's own step disagrees with the reference, printing each field. */
+int lcr_pll_tb_model_differs(int cycle)
+{
+    const lcr_fx_pll_t *pll;
+    int bad = 0;
+
+    if (!bench.model) {
+        printf("MISMATCH cycle %d model could not be created\n", cycle);
+        return 1;
+    }
+    pll = &bench.model->cur.pll;
+    if (pll->delta[0] != bench.ref.delta[0]) {
+        printf("MISMATCH cycle %d model pll_delta expected 0x%08x observed 0x%08x\n", cycle,
+               (unsigned)bench.ref.delta[0], (unsigned)pll->delta[0]);
+        bad = 1;
+    }
+    if (lcr_fx_wrap(pll->nu, 48) != bench.ref.nu) {
+        printf("MISMATCH cycle %d model pll_nu expected 0x%012llx observed 0x%012llx\n", cycle,
+               (unsigned long long)((uint64_t)bench.ref.nu & 0xFFFFFFFFFFFFull),
+               (unsigned long long)((uint64_t)pll->nu & 0xFFFFFFFFFFFFull));
+        bad = 1;
+    }
+    if (pll->state != bench.ref.state) {
+        printf("MISMATCH cycle %d model pll_state expected %d observed %d\n", cycle,
+               bench.ref.state, pll->state);
+        bad = 1;
+    }
+    if (pll->gear_trk != bench.ref.gear_trk) {
+        printf("MISMATCH cycle %d model pll_gear_trk expected %d observed %d\n", cycle,
+               bench.ref.gear_trk, pll->gear_trk);
+        bad = 1;
+    }
+    if (pll->lock_clear != bench.ref.lock_clear) {
+        printf("MISMATCH cycle %d model pll_lock_clear expected %d observed %d\n", cycle,
+               bench.ref.lock_clear, pll->lock_clear);
+        bad = 1;
+    }
+    return bad;
+}
+
+/* Context of the last step, printed after a mismatch. */
+void lcr_pll_tb_explain(void)
+{
+    const reference_t *r = &bench.ref;
+    const step_trace_t *t = &bench.trace;
+    const stimulus_t *in = &bench.in;
+
+    printf("  inputs: rst_n %d valid %d gap %d commit %d enable %d reacquire %d running %d "
+           "settled %d locked %d\n",
+           in->rst_n, in->valid, in->gap, in->commit, in->enable, in->reacquire, in->running,
+           in->settled, in->locked);
+    printf("  state %d cause '%s' dwell %u acq slots %u unlocked %u lock gained %d\n", r->state,
+           t->cause ? t->cause : "", r->dwell, r->acq_slots, r->unlocked_slots, r->lock_gained);
+    if (t->ran)
+        printf("  step: E %lld S_hat %lld D %lld (integrator term %lld) X %lld E_c %lld "
+               "kp 0x%06x ki 0x%06x\n",
+               (long long)t->error_sum, (long long)t->sens_hat, (long long)t->dsum,
+               (long long)t->nu_term,
+               (long long)t->x, (long long)t->ec, t->kp, t->ki);
+    printf("  next step: E %lld S_hat %lld valid %d gap %d commit %d\n",
+           (long long)r->error_sum, (long long)r->sens_hat, r->s7.valid, r->s7.gap, r->s7.commit);
+    printf("  delta history");
+    for (int j = 0; j < HISTORY; j++)
+        printf(" 0x%08x", (unsigned)r->delta[j]);
+    printf("\n  dv history");
+    for (int j = 0; j < HISTORY; j++)
+        printf(" %lld", (long long)r->nu_step[j]);
+    printf("\n  loop cfg: LOOP 0x%x KP_ACQ 0x%06x KI_ACQ 0x%06x KP_TRK 0x%06x KI_TRK 0x%06x "
+           "DWELL %u TIMEOUT %u UNLOCK_N %u, COMP_M %u, DET_LINEAR %u\n",
+           r->cfg_loop[LCR_FX_CFG_LOOP], r->cfg_loop[LCR_FX_CFG_KP_ACQ],
+           r->cfg_loop[LCR_FX_CFG_KI_ACQ], r->cfg_loop[LCR_FX_CFG_KP_TRK],
+           r->cfg_loop[LCR_FX_CFG_KI_TRK], r->cfg_loop[LCR_FX_CFG_GEAR_DWELL],
+           r->cfg_loop[LCR_FX_CFG_ACQ_TIMEOUT], r->cfg_loop[LCR_FX_CFG_UNLOCK_N],
+           r->cfg_sum[LCR_FX_CFG_COMP] & 0x3FFu, r->cfg_det[LCR_FX_CFG_LOOP] & 1u);
+    printf("  shadow: LOOP 0x%x KP_ACQ 0x%06x KI_ACQ 0x%06x KP_TRK 0x%06x KI_TRK 0x%06x "
+           "COMP 0x%03x\n",
+           in->shadow.reg[LCR_FX_CFG_LOOP], in->shadow.reg[LCR_FX_CFG_KP_ACQ],
+           in->shadow.reg[LCR_FX_CFG_KI_ACQ], in->shadow.reg[LCR_FX_CFG_KP_TRK],
+           in->shadow.reg[LCR_FX_CFG_KI_TRK], in->shadow.reg[LCR_FX_CFG_COMP]);
+}
+
+/* Prints how often each corner was reached and returns the number never reached. */
+int lcr_pll_tb_corners(void)
+{
+    int missed = 0;
+
+    for (int c = 0; c < CORNER_COUNT; c++) {
+        printf("corner %-36s %ld\n", corner_name[c], bench.corner[c]);
+        if (bench.corner[c] == 0)
+            missed++;
+    }
+    return missed;
+}
+
+#ifdef __cplusplus
+}
+#endif
