@@ -269,7 +269,7 @@ static void test_apb(void)
     check("reserved read pslverr", err, 1);
     apb(1, LCR_FX_REG_ID, 0, NULL, &err);
     check("RO write pslverr", err, 1);
-    check("KP_ACQ reset", reg_read(0x024), 0x000D0D90);
+    check("KP_ACQ reset", reg_read(0x024), 0x000E0A0A);
     apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_OVF_CLEAR, NULL, &err);
     check("CMD reads 0", reg_read(LCR_FX_REG_CMD), 0);
 
