@@ -414,7 +414,7 @@ rot_*_s5                    ...    nco_rot      the slot at edge 5, rot_data_s5 
 pll_delta                   32     pll          delta of the slot at edge 8
 pll_nu                      48     pll          integrator
 pll_state                   3      pll          sequencer state
-pll_gear_trk                1      pll          tracking gains in use
+pll_gear_trk                1      pll          gains of the step in pll_delta
 pll_lock_clear              1      pll          lock-detector clear, one clock
 dec_locked                  1      decide       lock flag
 dec_lock_gained, _lost      1      decide       lock flag edges, one clock

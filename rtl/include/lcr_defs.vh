@@ -13,7 +13,7 @@ localparam integer LCR_POW_W = 21;          // raw block power, 32 lanes
 localparam integer LCR_LOG_W = 12;          // log2 values, LSB 2^-6
 localparam integer LCR_GAIN_W = 16;         // log2 amplitude gain, LSB 2^-12
 localparam integer LCR_GAIN_FRAC = 12;
-localparam integer LCR_GAIN_MANT_W = 9;     // 2^frac mantissa, 256..508
+localparam integer LCR_GAIN_MANT_W = 9;     // 2^frac mantissa, 256..506
 localparam integer LCR_AGC_ERR_W = 13;
 
 // NCO
