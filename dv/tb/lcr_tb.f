@@ -1,0 +1,10 @@
+-f rtl/lcr.f
+-f dv/checkers/lcr_checkers.f
++incdir+dv/tb
+dv/tb/lcr_tb_pkg.sv
+dv/tb/lcr_tb_apb.sv
+dv/tb/lcr_tb_source.sv
+dv/tb/lcr_tb_sink.sv
+dv/tb/lcr_tb_scoreboard.sv
+dv/tb/lcr_tb_compare.sv
+dv/tb/lcr_tb.sv

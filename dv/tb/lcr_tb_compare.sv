@@ -1,0 +1,262 @@
+// Cycle-by-cycle comparison of the DUT with the fixed-point model
+module lcr_tb_compare
+  import lcr_tb_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              s_axis_tvalid,
+    input logic [  IN_W-1:0] s_axis_tdata,
+    input logic              m_axis_tvalid,
+    input logic              m_axis_tready,
+    input logic [ OUT_W-1:0] m_axis_tdata,
+    input logic [KEEP_W-1:0] m_axis_tkeep,
+    input logic [USER_W-1:0] m_axis_tuser,
+    input logic              psel,
+    input logic              penable,
+    input logic              pwrite,
+    input logic [      11:0] paddr,
+    input logic [      31:0] pwdata,
+    input logic [       3:0] pstrb,
+    input logic [       2:0] pprot,
+    input logic [      31:0] prdata,
+    input logic              pready,
+    input logic              pslverr,
+    input logic              pps,
+    input logic              irq
+);
+
+  localparam int CONTEXT_CYCLES = 4;
+  localparam int SCALARS = 42;
+
+  // model scalar ids, as listed in the model header
+  localparam int ID_ING_VALID = 0;
+  localparam int ID_ING_BLK_LO = 4;
+  localparam int ID_ING_BLK_HI = 5;
+  localparam int ID_AGC_VALID = 13;
+  localparam int ID_AGC_BLK_LO = 17;
+  localparam int ID_AGC_BLK_HI = 18;
+  localparam int ID_ROT_VALID = 23;
+  localparam int ID_ROT_BLK_LO = 27;
+  localparam int ID_ROT_BLK_HI = 28;
+
+  bit enabled = 1'b1;
+  chandle model;
+  longint fail_cycle = -1;
+  longint compared;
+
+  string name[SCALARS];
+  int width[SCALARS];
+  logic [31:0] observed[SCALARS];
+
+  initial begin
+    name = '{
+        "ing_valid_s1", "ing_first_s1", "ing_gap_s1", "ing_commit_s1", "ing_blk_s1[31:0]",
+        "ing_blk_s1[47:32]", "ing_running", "ing_missing", "ing_blkcnt[31:0]",
+        "ing_blkcnt[47:32]", "ing_pps_capture[31:0]", "ing_pps_capture[47:32]",
+        "ing_pps_event", "agc_valid_s3", "agc_first_s3", "agc_gap_s3", "agc_commit_s3",
+        "agc_blk_s3[31:0]", "agc_blk_s3[47:32]", "agc_settled", "agc_gain", "nco_phase",
+        "nco_freq", "rot_valid_s5", "rot_first_s5", "rot_gap_s5", "rot_commit_s5",
+        "rot_blk_s5[31:0]", "rot_blk_s5[47:32]", "pll_delta", "pll_nu[31:0]", "pll_nu[47:32]",
+        "pll_state", "pll_gear_trk", "pll_lock_clear", "dec_locked", "dec_lock_gained",
+        "dec_lock_lost", "dec_slip", "dec_slip_neg", "dec_drop", "dec_overflow"
+    };
+    width = '{
+        1, 1, 1, 1, 32, 16, 1, 1, 32, 16, 32, 16, 1, 1, 1, 1, 1, 32, 16, 1, 16, 32, 32,
+        1, 1, 1, 1, 32, 16, 32, 32, 16, 3, 1, 1, 1, 1, 1, 1, 1, 1, 1
+    };
+    if ($test$plusargs("NOMODEL")) enabled = 1'b0;
+    if (enabled) begin
+      if (lcr_tb_model_obs_count() < SCALARS)
+        $fatal(1, "model observes %0d signals, the testbench compares %0d",
+               lcr_tb_model_obs_count(), SCALARS);
+      model = lcr_tb_model_new(LANES);
+      if (model == null) $fatal(1, "model cannot be built for %0d lanes", LANES);
+    end
+  end
+
+  function automatic void gather();
+    observed[0] = lcr_tb.dut.ing_valid_s1;
+    observed[1] = lcr_tb.dut.ing_first_s1;
+    observed[2] = lcr_tb.dut.ing_gap_s1;
+    observed[3] = lcr_tb.dut.ing_commit_s1;
+    observed[4] = lcr_tb.dut.ing_blk_s1[31:0];
+    observed[5] = 32'(lcr_tb.dut.ing_blk_s1[47:32]);
+    observed[6] = lcr_tb.dut.ing_running;
+    observed[7] = lcr_tb.dut.ing_missing;
+    observed[8] = lcr_tb.dut.ing_blkcnt[31:0];
+    observed[9] = 32'(lcr_tb.dut.ing_blkcnt[47:32]);
+    observed[10] = lcr_tb.dut.ing_pps_capture[31:0];
+    observed[11] = 32'(lcr_tb.dut.ing_pps_capture[47:32]);
+    observed[12] = lcr_tb.dut.ing_pps_event;
+    observed[13] = lcr_tb.dut.agc_valid_s3;
+    observed[14] = lcr_tb.dut.agc_first_s3;
+    observed[15] = lcr_tb.dut.agc_gap_s3;
+    observed[16] = lcr_tb.dut.agc_commit_s3;
+    observed[17] = lcr_tb.dut.agc_blk_s3[31:0];
+    observed[18] = 32'(lcr_tb.dut.agc_blk_s3[47:32]);
+    observed[19] = lcr_tb.dut.agc_settled;
+    observed[20] = 32'(lcr_tb.dut.agc_gain);
+    observed[21] = lcr_tb.dut.nco_phase;
+    observed[22] = lcr_tb.dut.nco_freq;
+    observed[23] = lcr_tb.dut.rot_valid_s5;
+    observed[24] = lcr_tb.dut.rot_first_s5;
+    observed[25] = lcr_tb.dut.rot_gap_s5;
+    observed[26] = lcr_tb.dut.rot_commit_s5;
+    observed[27] = lcr_tb.dut.rot_blk_s5[31:0];
+    observed[28] = 32'(lcr_tb.dut.rot_blk_s5[47:32]);
+    observed[29] = lcr_tb.dut.pll_delta;
+    observed[30] = lcr_tb.dut.pll_nu[31:0];
+    observed[31] = 32'(lcr_tb.dut.pll_nu[47:32]);
+    observed[32] = 32'(lcr_tb.dut.pll_state);
+    observed[33] = lcr_tb.dut.pll_gear_trk;
+    observed[34] = lcr_tb.dut.pll_lock_clear;
+    observed[35] = lcr_tb.dut.dec_locked;
+    observed[36] = lcr_tb.dut.dec_lock_gained;
+    observed[37] = lcr_tb.dut.dec_lock_lost;
+    observed[38] = lcr_tb.dut.dec_slip;
+    observed[39] = lcr_tb.dut.dec_slip_neg;
+    observed[40] = lcr_tb.dut.dec_drop;
+    observed[41] = lcr_tb.dut.dec_overflow;
+  endfunction
+
+  function automatic bit [31:0] low_bits(logic [31:0] value, int bits);
+    return bits >= 32 ? value : value & ((32'h1 << bits) - 1);
+  endfunction
+
+  function automatic void differ(string signal, string expected, string seen);
+    $display("MISMATCH cycle %0d %s expected %s observed %s", cycle, signal, expected, seen);
+  endfunction
+
+  function automatic int compare_scalars();
+    int count = 0;
+    bit [31:0] expected;
+    bit slot_valid[3];
+
+    slot_valid[0] = lcr_tb_model_scalar(model, ID_ING_VALID) != 0;
+    slot_valid[1] = lcr_tb_model_scalar(model, ID_AGC_VALID) != 0;
+    slot_valid[2] = lcr_tb_model_scalar(model, ID_ROT_VALID) != 0;
+    gather();
+    for (int id = 0; id < SCALARS; id++) begin
+      logic [31:0] seen = observed[id];
+
+      // block index of an invalid slot is not specified beyond reset
+      if ((id == ID_ING_BLK_LO || id == ID_ING_BLK_HI) && !slot_valid[0]) continue;
+      if ((id == ID_AGC_BLK_LO || id == ID_AGC_BLK_HI) && !slot_valid[1]) continue;
+      if ((id == ID_ROT_BLK_LO || id == ID_ROT_BLK_HI) && !slot_valid[2]) continue;
+
+      expected = low_bits(lcr_tb_model_scalar(model, id), width[id]);
+      seen = width[id] >= 32 ? seen : seen & ((32'h1 << width[id]) - 1);
+      if (seen !== expected) begin
+        differ(name[id], $sformatf("0x%0h", expected), $sformatf("0x%0h", seen));
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int compare_slot(int stage, string signal, logic [SMP_W-1:0] seen);
+    bit [SMP_W-1:0] expected;
+    int lane_w = stage == 0 ? 16 : 20;
+    logic [19:0] lane_seen;
+    bit [19:0] lane_expected;
+
+    lcr_tb_model_slot(model, stage, expected);
+    for (int k = 0; k < LANES; k++) begin
+      lane_seen = lane_w == 16 ? 20'(seen[k*16+:16]) : seen[k*20+:20];
+      lane_expected = lane_w == 16 ? 20'(expected[k*16+:16]) : expected[k*20+:20];
+      if (lane_seen !== lane_expected) begin
+        differ($sformatf("%s lane %0d", signal, k), $sformatf("0x%0h", lane_expected),
+               $sformatf("0x%0h", lane_seen));
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int compare_ports();
+    int count = 0;
+    int tvalid, prdata_x, pready_x, pslverr_x, irq_x;
+    bit [OUT_W-1:0] tdata_x;
+    bit [USER_W-1:0] tuser_x;
+    bit [KEEP_W-1:0] tkeep_x;
+
+    lcr_tb_model_outputs(model, tvalid, tdata_x, tuser_x, tkeep_x, prdata_x, pready_x,
+                         pslverr_x, irq_x);
+    if (m_axis_tvalid !== 1'(tvalid)) begin
+      differ("m_axis_tvalid", $sformatf("%0d", tvalid), $sformatf("%b", m_axis_tvalid));
+      count++;
+    end
+    if (m_axis_tkeep !== tkeep_x) begin
+      differ("m_axis_tkeep", $sformatf("0x%0h", tkeep_x), $sformatf("0x%0h", m_axis_tkeep));
+      count++;
+    end
+    if (tvalid != 0) begin
+      for (int h = 0; h < 2; h++) begin
+        if (m_axis_tdata[h*5*LANES+:5*LANES] !== tdata_x[h*5*LANES+:5*LANES]) begin
+          differ($sformatf("m_axis_tdata beat %0d", h),
+                 $sformatf("0x%0h", tdata_x[h*5*LANES+:5*LANES]),
+                 $sformatf("0x%0h", m_axis_tdata[h*5*LANES+:5*LANES]));
+          count++;
+        end
+        if (m_axis_tuser[h*(LANES+8)+:LANES+8] !== tuser_x[h*(LANES+8)+:LANES+8]) begin
+          differ($sformatf("m_axis_tuser beat %0d", h),
+                 $sformatf("0x%0h", tuser_x[h*(LANES+8)+:LANES+8]),
+                 $sformatf("0x%0h", m_axis_tuser[h*(LANES+8)+:LANES+8]));
+          count++;
+        end
+      end
+    end
+
+    // pready is defined in the access phase only, and prdata and pslverr are 0 outside the
+    // access phase of a read; nothing is said of prdata and pslverr in reset
+    if (psel === 1'b1 && penable === 1'b1 && pready !== 1'(pready_x)) begin
+      differ("pready", $sformatf("%0d", pready_x), $sformatf("%b", pready));
+      count++;
+    end
+    if (in_reset) return count;
+    if (pslverr !== 1'(pslverr_x)) begin
+      differ("pslverr", $sformatf("%0d", pslverr_x), $sformatf("%b", pslverr));
+      count++;
+    end
+    if (prdata !== 32'(prdata_x)) begin
+      differ($sformatf("prdata (0x%03h)", paddr), $sformatf("0x%08h", prdata_x),
+             $sformatf("0x%08h", prdata));
+      count++;
+    end
+    if (irq !== 1'(irq_x)) begin
+      differ("irq", $sformatf("%0d", irq_x), $sformatf("%b", irq));
+      count++;
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk) begin
+    int count;
+
+    if (enabled) begin
+      lcr_tb_model_clock(model);
+      #(SAMPLE_DELAY);
+
+      lcr_tb_model_sample(model, int'(rst_n === 1'b1), int'(s_axis_tvalid === 1'b1),
+                          s_axis_tdata, int'(m_axis_tready === 1'b1), int'(psel === 1'b1),
+                          int'(penable === 1'b1), int'(pwrite === 1'b1), int'(paddr),
+                          int'(pwdata), int'(pstrb), int'(pprot), int'(pps === 1'b1));
+      count = compare_ports() + compare_scalars();
+      if (lcr_tb_model_scalar(model, ID_ING_VALID) != 0)
+        count += compare_slot(0, "ing_data_s1", SMP_W'(lcr_tb.dut.ing_data_s1));
+      if (lcr_tb_model_scalar(model, ID_AGC_VALID) != 0)
+        count += compare_slot(1, "agc_data_s3", lcr_tb.dut.agc_data_s3);
+      if (lcr_tb_model_scalar(model, ID_ROT_VALID) != 0)
+        count += compare_slot(2, "rot_data_s5", lcr_tb.dut.rot_data_s5);
+      compared++;
+
+      if (count > 0 && fail_cycle < 0) fail_cycle = cycle;
+      if (fail_cycle >= 0 && cycle >= fail_cycle + longint'(CONTEXT_CYCLES)) begin
+        $display("FAIL %s: DUT differs from the model from cycle %0d", lcr_tb.test_name,
+                 fail_cycle);
+        $fatal(1, "model comparison failed at cycle %0d", fail_cycle);
+      end
+    end
+  end
+
+endmodule

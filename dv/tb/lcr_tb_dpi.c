@@ -1,0 +1,420 @@
+/* DPI glue of the top-level testbench: model, channel, loop coefficients and register map */
+#include <math.h>
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "svdpi.h"
+
+#include "lcr_channel.h"
+#include "lcr_coeffs.h"
+#include "lcr_fx.h"
+#include "lcr_regs.h"
+
+#define TWO_PI 6.283185307179586
+#define HISTORY 4096
+
+/* Fixed-point model */
+
+typedef struct {
+    lcr_fx_t *fx;
+    int lanes;
+    lcr_fx_in_t in;
+    lcr_fx_out_t out;
+    lcr_fx_obs_t obs;
+} tb_model;
+
+void *lcr_tb_model_new(int lanes)
+{
+    tb_model *m = calloc(1, sizeof(*m));
+
+    if (!m)
+        return NULL;
+    m->fx = lcr_fx_new(lanes);
+    if (!m->fx) {
+        free(m);
+        return NULL;
+    }
+    m->lanes = lanes;
+    return m;
+}
+
+int lcr_tb_model_obs_count(void)
+{
+    return LCR_FX_OBS_COUNT;
+}
+
+/* Inputs as the DUT sees them in this cycle, then outputs and unit boundaries. */
+void lcr_tb_model_sample(void *handle, int rst_n, int tvalid, const svBitVecVal *tdata,
+                         int tready, int psel, int penable, int pwrite, int paddr,
+                         int pwdata, int pstrb, int pprot, int pps)
+{
+    tb_model *m = handle;
+    uint32_t words[LCR_FX_MAX_LANES / 2];
+
+    for (int k = 0; k < m->lanes / 2; k++)
+        words[k] = tdata[k];
+    memset(&m->in, 0, sizeof(m->in));
+    lcr_fx_unpack_tdata(m->lanes, words, &m->in);
+    m->in.rst_n = rst_n;
+    m->in.s_axis_tvalid = tvalid;
+    m->in.m_axis_tready = tready;
+    m->in.psel = psel;
+    m->in.penable = penable;
+    m->in.pwrite = pwrite;
+    m->in.paddr = (uint32_t)paddr;
+    m->in.pwdata = (uint32_t)pwdata;
+    m->in.pstrb = (uint32_t)pstrb;
+    m->in.pprot = (uint32_t)pprot;
+    m->in.pps = pps;
+
+    lcr_fx_set_inputs(m->fx, &m->in);
+    lcr_fx_eval(m->fx, &m->out);
+    lcr_fx_observe(m->fx, &m->obs);
+}
+
+void lcr_tb_model_outputs(void *handle, int *tvalid, svBitVecVal *tdata, svBitVecVal *tuser,
+                          svBitVecVal *tkeep, int *prdata, int *pready, int *pslverr, int *irq)
+{
+    tb_model *m = handle;
+    uint32_t words[(10 * LCR_FX_MAX_LANES + 31) / 32];
+    int n_tdata = (10 * m->lanes + 31) / 32;
+    int n_tuser = (2 * (m->lanes + 8) + 31) / 32;
+    int n_tkeep = (10 * m->lanes / 8 + 31) / 32;
+
+    *tvalid = m->out.m_axis_tvalid;
+    lcr_fx_pack_tdata(m->lanes, &m->out, words);
+    for (int k = 0; k < n_tdata; k++)
+        tdata[k] = words[k];
+    memset(words, 0, sizeof(words));
+    lcr_fx_pack_tuser(m->lanes, &m->out, words);
+    for (int k = 0; k < n_tuser; k++)
+        tuser[k] = words[k];
+    for (int k = 0; k < n_tkeep; k++)
+        tkeep[k] = (uint32_t)(m->out.tkeep >> (32 * k));
+    *prdata = (int)m->out.prdata;
+    *pready = m->out.pready;
+    *pslverr = m->out.pslverr;
+    *irq = m->out.irq;
+}
+
+int lcr_tb_model_scalar(void *handle, int id)
+{
+    tb_model *m = handle;
+
+    return (int)lcr_fx_obs_scalar(&m->obs, id);
+}
+
+/* stage 0 ingress (8-bit samples), 1 AGC and 2 rotator (10-bit samples) */
+void lcr_tb_model_slot(void *handle, int stage, svBitVecVal *data)
+{
+    tb_model *m = handle;
+    const lcr_fx_slot_obs_t *slot = stage == 0 ? &m->obs.ing_s1
+                                  : stage == 1 ? &m->obs.agc_s3 : &m->obs.rot_s5;
+    uint32_t words[(20 * LCR_FX_MAX_LANES) / 32];
+    int bits = stage == 0 ? 8 : 10;
+    int n_words = (20 * m->lanes + 31) / 32;
+
+    memset(words, 0, sizeof(words));
+    lcr_fx_pack_slot(m->lanes, bits, slot, words);
+    for (int k = 0; k < n_words; k++)
+        data[k] = words[k];
+}
+
+void lcr_tb_model_clock(void *handle)
+{
+    lcr_fx_clock(((tb_model *)handle)->fx);
+}
+
+/* Channel and phase tracking */
+
+typedef struct {
+    lcr_channel *ch;
+    int lanes;
+    int64_t beats;
+    double phase[HISTORY][LCR_CHANNEL_MAX_LANES];
+    uint32_t bits[HISTORY];
+
+    /* error against the NCO, unwrapped, with BPSK's half-cycle ambiguity */
+    int started;
+    double unwrapped;
+    int64_t equilibrium;
+    int slips;
+    double last_offset;
+
+    int64_t count;
+    double sum;
+    double sum_sq;
+    double max_abs;
+} tb_stream;
+
+void *lcr_tb_stream_new(int lanes, double esn0_db, double freq_hz, int seed, int noise)
+{
+    tb_stream *s = calloc(1, sizeof(*s));
+    lcr_channel_config cfg;
+
+    if (!s)
+        return NULL;
+    lcr_channel_defaults(&cfg);
+    cfg.lanes = lanes;
+    cfg.esn0_db = esn0_db;
+    cfg.freq_hz = freq_hz;
+    cfg.noise = noise;
+    cfg.seed = (uint64_t)(uint32_t)seed;
+    s->ch = lcr_channel_new(&cfg);
+    s->lanes = lanes;
+    if (!s->ch) {
+        free(s);
+        return NULL;
+    }
+    return s;
+}
+
+/* Next beat into tdata; returns its sequence number. */
+int lcr_tb_stream_beat(void *handle, svBitVecVal *tdata)
+{
+    tb_stream *s = handle;
+    int8_t i[LCR_CHANNEL_MAX_LANES], q[LCR_CHANNEL_MAX_LANES];
+    int slot = (int)(s->beats % HISTORY);
+    uint32_t bits = 0;
+
+    lcr_channel_beat(s->ch, i, q, s->lanes);
+    for (int k = 0; k < s->lanes; k++) {
+        uint32_t lane = (uint32_t)(uint8_t)i[k] | ((uint32_t)(uint8_t)q[k] << 8);
+
+        if (k % 2 == 0)
+            tdata[k / 2] = lane;
+        else
+            tdata[k / 2] |= lane << 16;
+        s->phase[slot][k] = lcr_channel_phase(s->ch, k);
+        if (lcr_channel_bit(s->ch, k))
+            bits |= 1u << k;
+    }
+    s->bits[slot] = bits;
+    return (int)(s->beats++);
+}
+
+/* bits 0..31 of beat seq; only lanes below 32 are kept */
+int lcr_tb_stream_bits(void *handle, int seq)
+{
+    tb_stream *s = handle;
+
+    return (int)s->bits[seq % HISTORY];
+}
+
+void lcr_tb_stream_add_phase_jump(void *handle, long long symbol, double cycles)
+{
+    lcr_channel_add_phase_jump(((tb_stream *)handle)->ch, symbol, cycles);
+}
+
+static double track(tb_stream *s, double error_cycles)
+{
+    double offset;
+
+    if (!s->started) {
+        s->started = 1;
+        s->unwrapped = error_cycles;
+        s->equilibrium = llround(2.0 * error_cycles);
+    } else {
+        double d = error_cycles - s->unwrapped;
+
+        s->unwrapped += d - nearbyint(d);
+    }
+
+    /* a slip is counted 0.375 cycles away from the current half-cycle point */
+    offset = s->unwrapped - 0.5 * (double)s->equilibrium;
+    if (fabs(offset) > 0.375) {
+        s->equilibrium = llround(2.0 * s->unwrapped);
+        s->slips++;
+        offset = s->unwrapped - 0.5 * (double)s->equilibrium;
+    }
+    return offset;
+}
+
+/*
+ * Phase error of beat seq against the NCO lane phases theta + k f (cycles,
+ * LSB 2^-32). Returns the lane-0 error in cycles; with accumulate set every
+ * lane goes into the variance sums.
+ */
+double lcr_tb_stream_phase(void *handle, int seq, int theta, int freq, int accumulate)
+{
+    tb_stream *s = handle;
+    int slot = seq % HISTORY;
+    double first = 0.0;
+
+    for (int k = 0; k < s->lanes; k++) {
+        uint32_t phi = (uint32_t)theta + (uint32_t)k * (uint32_t)freq;
+        double nco = ldexp((double)phi, -32);
+        double offset = track(s, s->phase[slot][k] - nco);
+
+        if (k == 0)
+            first = offset;
+        if (accumulate) {
+            double e = TWO_PI * offset;
+
+            s->count++;
+            s->sum += e;
+            s->sum_sq += e * e;
+            if (fabs(offset) > s->max_abs)
+                s->max_abs = fabs(offset);
+        }
+    }
+    s->last_offset = first;
+    return first;
+}
+
+void lcr_tb_stream_clear_stats(void *handle)
+{
+    tb_stream *s = handle;
+
+    s->count = 0;
+    s->sum = 0.0;
+    s->sum_sq = 0.0;
+    s->max_abs = 0.0;
+    s->slips = 0;
+}
+
+/* variance in rad^2 about the mean; max_abs in cycles */
+void lcr_tb_stream_stats(void *handle, double *variance, double *mean, double *max_abs,
+                         long long *count, int *slips)
+{
+    tb_stream *s = handle;
+    double m = s->count ? s->sum / (double)s->count : 0.0;
+
+    *variance = s->count ? s->sum_sq / (double)s->count - m * m : 0.0;
+    *mean = m;
+    *max_abs = s->max_abs;
+    *count = s->count;
+    *slips = s->slips;
+}
+
+/* Loop coefficients */
+
+/* KP and KI as register values, COMP_M; returns 0, or -1 when a code is out of range */
+int lcr_tb_coeffs(double blt, double esn0_db, int linear, int *kp, int *ki, int *comp)
+{
+    lcr_coeffs c;
+    int detector = linear ? LCR_DET_LINEAR : LCR_DET_TANH;
+    double kd = lcr_detector_kd(detector, esn0_db);
+    int status = lcr_coeffs_compute(&c, blt, 1.0 / sqrt(2.0), kd,
+                                    lcr_comp_factor(detector, esn0_db));
+
+    *kp = (int)lcr_gain_pack((uint32_t)c.kp_m, (uint32_t)c.kp_e);
+    *ki = (int)lcr_gain_pack((uint32_t)c.ki_m, (uint32_t)c.ki_e);
+    *comp = c.comp_m;
+    return status;
+}
+
+/* Register map, from the software header so that a wrong address there fails a test */
+
+enum {
+    TB_ID, TB_CTRL, TB_CMD, TB_STATUS, TB_INT_STATUS, TB_INT_ENABLE,
+    TB_LOOP_CFG, TB_KP_ACQ, TB_KI_ACQ, TB_KP_TRK, TB_KI_TRK, TB_COMP,
+    TB_GEAR_DWELL, TB_ACQ_TIMEOUT, TB_UNLOCK_N, TB_AGC_TARGET, TB_AGC_LOOP,
+    TB_LOCK_CFG, TB_DECIDE_CFG,
+    TB_CNT_MISSING, TB_CNT_DROPPED, TB_CNT_SLIP_POS, TB_CNT_SLIP_NEG, TB_CNT_LOCK_LOSS,
+    TB_BLK_LO, TB_BLK_HI, TB_PPS_LO, TB_PPS_HI,
+    TB_OBS_FREQ, TB_OBS_NU, TB_OBS_GAIN, TB_OBS_PHASE,
+    TB_REG_COUNT
+};
+
+static const struct {
+    uint32_t address;
+    uint32_t reset;
+} reg_table[TB_REG_COUNT] = {
+    [TB_ID] = {LCR_REG_ID, LCR_ID_RESET},
+    [TB_CTRL] = {LCR_REG_CTRL, LCR_CTRL_RESET},
+    [TB_CMD] = {LCR_REG_CMD, 0},
+    [TB_STATUS] = {LCR_REG_STATUS, LCR_STATUS_RESET},
+    [TB_INT_STATUS] = {LCR_REG_INT_STATUS, LCR_INT_STATUS_RESET},
+    [TB_INT_ENABLE] = {LCR_REG_INT_ENABLE, LCR_INT_ENABLE_RESET},
+    [TB_LOOP_CFG] = {LCR_REG_LOOP_CFG, LCR_LOOP_CFG_RESET},
+    [TB_KP_ACQ] = {LCR_REG_KP_ACQ, LCR_KP_ACQ_RESET},
+    [TB_KI_ACQ] = {LCR_REG_KI_ACQ, LCR_KI_ACQ_RESET},
+    [TB_KP_TRK] = {LCR_REG_KP_TRK, LCR_KP_TRK_RESET},
+    [TB_KI_TRK] = {LCR_REG_KI_TRK, LCR_KI_TRK_RESET},
+    [TB_COMP] = {LCR_REG_COMP, LCR_COMP_RESET},
+    [TB_GEAR_DWELL] = {LCR_REG_GEAR_DWELL, LCR_GEAR_DWELL_RESET},
+    [TB_ACQ_TIMEOUT] = {LCR_REG_ACQ_TIMEOUT, LCR_ACQ_TIMEOUT_RESET},
+    [TB_UNLOCK_N] = {LCR_REG_UNLOCK_N, LCR_UNLOCK_N_RESET},
+    [TB_AGC_TARGET] = {LCR_REG_AGC_TARGET, LCR_AGC_TARGET_RESET},
+    [TB_AGC_LOOP] = {LCR_REG_AGC_LOOP, LCR_AGC_LOOP_RESET},
+    [TB_LOCK_CFG] = {LCR_REG_LOCK_CFG, LCR_LOCK_CFG_RESET},
+    [TB_DECIDE_CFG] = {LCR_REG_DECIDE_CFG, LCR_DECIDE_CFG_RESET},
+    [TB_CNT_MISSING] = {LCR_REG_CNT_MISSING, LCR_CNT_RESET},
+    [TB_CNT_DROPPED] = {LCR_REG_CNT_DROPPED, LCR_CNT_RESET},
+    [TB_CNT_SLIP_POS] = {LCR_REG_CNT_SLIP_POS, LCR_CNT_RESET},
+    [TB_CNT_SLIP_NEG] = {LCR_REG_CNT_SLIP_NEG, LCR_CNT_RESET},
+    [TB_CNT_LOCK_LOSS] = {LCR_REG_CNT_LOCK_LOSS, LCR_CNT_RESET},
+    [TB_BLK_LO] = {LCR_REG_BLK_LO, LCR_BLK_RESET},
+    [TB_BLK_HI] = {LCR_REG_BLK_HI, LCR_BLK_RESET},
+    [TB_PPS_LO] = {LCR_REG_PPS_LO, LCR_PPS_RESET},
+    [TB_PPS_HI] = {LCR_REG_PPS_HI, LCR_PPS_RESET},
+    [TB_OBS_FREQ] = {LCR_REG_OBS_FREQ, LCR_OBS_RESET},
+    [TB_OBS_NU] = {LCR_REG_OBS_NU, LCR_OBS_RESET},
+    [TB_OBS_GAIN] = {LCR_REG_OBS_GAIN, LCR_OBS_RESET},
+    [TB_OBS_PHASE] = {LCR_REG_OBS_PHASE, LCR_OBS_RESET},
+};
+
+int lcr_tb_reg_count(void)
+{
+    return TB_REG_COUNT;
+}
+
+int lcr_tb_reg(int id)
+{
+    return id >= 0 && id < TB_REG_COUNT ? (int)reg_table[id].address : -1;
+}
+
+int lcr_tb_reg_reset(int id)
+{
+    return id >= 0 && id < TB_REG_COUNT ? (int)reg_table[id].reset : 0;
+}
+
+/* field masks used by the tests */
+enum {
+    TB_F_CTRL_ENABLE, TB_F_CMD_COMMIT, TB_F_CMD_REACQUIRE, TB_F_CMD_OVF_CLEAR,
+    TB_F_CMD_CNT_CLEAR, TB_F_STATUS_STATE, TB_F_STATUS_LOCKED, TB_F_STATUS_GEAR_TRK,
+    TB_F_STATUS_AGC_SETTLED, TB_F_STATUS_COMMIT_BUSY, TB_F_STATUS_RUNNING,
+    TB_F_STATUS_OVERFLOW, TB_F_INT_LOCK_GAINED, TB_F_INT_LOCK_LOST, TB_F_INT_MISSING,
+    TB_F_INT_OVERFLOW, TB_F_INT_PPS, TB_F_INT_COMMIT_DONE, TB_F_INT_SLIP, TB_F_INT_ALL,
+    TB_F_LOOP_GEAR, TB_F_LOOP_FLL_DISABLE, TB_F_DECIDE_SOFT_SCALE, TB_F_LOCK_ON,
+    TB_F_LOCK_OFF, TB_F_LOCK_SLIP_SH, TB_F_AGC_MU_TRK, TB_F_AGC_TOL,
+    TB_FIELD_COUNT
+};
+
+static const uint32_t field_table[TB_FIELD_COUNT] = {
+    [TB_F_CTRL_ENABLE] = LCR_CTRL_ENABLE_MASK,
+    [TB_F_CMD_COMMIT] = LCR_CMD_COMMIT_MASK,
+    [TB_F_CMD_REACQUIRE] = LCR_CMD_REACQUIRE_MASK,
+    [TB_F_CMD_OVF_CLEAR] = LCR_CMD_OVF_CLEAR_MASK,
+    [TB_F_CMD_CNT_CLEAR] = LCR_CMD_CNT_CLEAR_MASK,
+    [TB_F_STATUS_STATE] = LCR_STATUS_STATE_MASK,
+    [TB_F_STATUS_LOCKED] = LCR_STATUS_LOCKED_MASK,
+    [TB_F_STATUS_GEAR_TRK] = LCR_STATUS_GEAR_TRK_MASK,
+    [TB_F_STATUS_AGC_SETTLED] = LCR_STATUS_AGC_SETTLED_MASK,
+    [TB_F_STATUS_COMMIT_BUSY] = LCR_STATUS_COMMIT_BUSY_MASK,
+    [TB_F_STATUS_RUNNING] = LCR_STATUS_RUNNING_MASK,
+    [TB_F_STATUS_OVERFLOW] = LCR_STATUS_OVERFLOW_MASK,
+    [TB_F_INT_LOCK_GAINED] = LCR_INT_LOCK_GAINED_MASK,
+    [TB_F_INT_LOCK_LOST] = LCR_INT_LOCK_LOST_MASK,
+    [TB_F_INT_MISSING] = LCR_INT_MISSING_MASK,
+    [TB_F_INT_OVERFLOW] = LCR_INT_OVERFLOW_MASK,
+    [TB_F_INT_PPS] = LCR_INT_PPS_MASK,
+    [TB_F_INT_COMMIT_DONE] = LCR_INT_COMMIT_DONE_MASK,
+    [TB_F_INT_SLIP] = LCR_INT_SLIP_MASK,
+    [TB_F_INT_ALL] = LCR_INT_ALL_MASK,
+    [TB_F_LOOP_GEAR] = LCR_LOOP_CFG_GEAR_MASK,
+    [TB_F_LOOP_FLL_DISABLE] = LCR_LOOP_CFG_FLL_DISABLE_MASK,
+    [TB_F_DECIDE_SOFT_SCALE] = LCR_DECIDE_CFG_SOFT_SCALE_MASK,
+    [TB_F_LOCK_ON] = LCR_LOCK_CFG_LOCK_ON_MASK,
+    [TB_F_LOCK_OFF] = LCR_LOCK_CFG_LOCK_OFF_MASK,
+    [TB_F_LOCK_SLIP_SH] = LCR_LOCK_CFG_SLIP_SH_MASK,
+    [TB_F_AGC_MU_TRK] = LCR_AGC_LOOP_MU_TRK_MASK,
+    [TB_F_AGC_TOL] = LCR_AGC_LOOP_TOL_MASK,
+};
+
+int lcr_tb_field(int id)
+{
+    return id >= 0 && id < TB_FIELD_COUNT ? (int)field_table[id] : 0;
+}
