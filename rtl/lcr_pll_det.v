@@ -14,20 +14,19 @@ module lcr_pll_det (
   `include "lcr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer MAG_W = LCR_SMP_W + 1;
-  localparam integer COARSE_W = MAG_W - 2;
+  localparam integer COARSE_W = LCR_SMP_W - 2;
   localparam integer FACTOR_W = LCR_SMP_W + 1;
+  localparam integer TANH_PROD_W = FACTOR_W + LCR_TANH_W + 1;
   localparam integer PROD_W = 2 * LCR_SMP_W;
   localparam integer SQUARE_W = 2 * LCR_SMP_W;
   localparam integer LIN_W = PROD_W - 4;
 
-  localparam signed [PROD_W-1:0] TANH_HALF = 16;
-  localparam signed [PROD_W-1:0] TANH_HALF_FLIP = 15;
+  localparam signed [TANH_PROD_W-1:0] TANH_HALF = 16;
+  localparam signed [TANH_PROD_W-1:0] TANH_HALF_FLIP = 15;
   localparam signed [PROD_W-1:0] LIN_HALF = 8;
   localparam signed [SQUARE_W-1:0] SENS_HALF = 32;
   localparam signed [LIN_W-1:0] EPS_MAX = (1 << (LCR_EPS_W - 1)) - 1;
   localparam signed [LIN_W-1:0] EPS_MIN = -(1 << (LCR_EPS_W - 1));
-  localparam [COARSE_W-1:0] ADDR_MAX = (1 << LCR_TANH_ADDR_W) - 1;
 
   input clk;
   input rst_n;
@@ -42,38 +41,43 @@ module lcr_pll_det (
 
   // Only the upper bits of these values are used, the rest is rounded or shifted away.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MAG_W-1:0] pll_i_mag;
-  wire signed [PROD_W-1:0] pll_tanh_sum;
+  wire signed [TANH_PROD_W-1:0] pll_tanh_sum;
   wire signed [PROD_W-1:0] pll_lin_sum;
   wire signed [SQUARE_W-1:0] pll_sens_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // table lookup
-  wire signed [MAG_W-1:0] pll_i_wide = {pll_i[LCR_SMP_W-1], pll_i};
-  assign pll_i_mag = pll_i_neg ? -pll_i_wide : pll_i_wide;
-  wire [COARSE_W-1:0] pll_i_coarse = pll_i_mag[MAG_W-1:2];
+  // |I| >> 2 is the one's complement of I >>> 2 for negative I, plus one when the two
+  // low bits are zero, so we fold the sign with inverters and take that plus one from a
+  // second column of the table instead of negating I.
+  wire [COARSE_W-2:0] pll_i_coarse = pll_i[LCR_SMP_W-2:2];
+  wire [COARSE_W-2:0] pll_i_folded = pll_i_neg ? ~pll_i_coarse : pll_i_coarse;
+  wire pll_i_exact = pll_i_neg && (pll_i[1:0] == 2'b00);
   wire [LCR_TANH_ADDR_W-1:0] pll_tanh_addr =
-      (pll_i_coarse > ADDR_MAX) ? ADDR_MAX[LCR_TANH_ADDR_W-1:0] : pll_i_coarse[LCR_TANH_ADDR_W-1:0];
-  wire [LCR_TANH_W-1:0] pll_tanh;
+      pll_i_folded[COARSE_W-2] ? {LCR_TANH_ADDR_W{1'b1}} : pll_i_folded[LCR_TANH_ADDR_W-1:0];
+  wire [LCR_TANH_W-1:0] pll_tanh_value;
+  wire [LCR_TANH_W-1:0] pll_tanh_next;
+  wire [LCR_TANH_W-1:0] pll_tanh = pll_i_exact ? pll_tanh_next : pll_tanh_value;
 
   lcr_tanh_rom u_tanh (
-      .addr (pll_tanh_addr),
-      .value(pll_tanh)
+      .addr      (pll_tanh_addr),
+      .value     (pll_tanh_value),
+      .value_next(pll_tanh_next)
   );
 
-  // error product
-  // Both detectors share one multiplier. For tanh with I < 0 we multiply by -Q and
-  // round with a bias of 15, which equals -rnd(Q t, 5) including the ties.
+  // tanh error
+  // For I < 0 we multiply by -Q and round with a bias of 15, which equals -rnd(Q t, 5)
+  // including the ties.
   wire signed [FACTOR_W-1:0] pll_q_wide = {pll_q[LCR_SMP_W-1], pll_q};
-  wire pll_flip = !pll_det_linear && pll_i_neg;
-  wire signed [FACTOR_W-1:0] pll_err_a = pll_flip ? -pll_q_wide : pll_q_wide;
-  wire signed [FACTOR_W-1:0] pll_err_b =
-      pll_det_linear ? {pll_i[LCR_SMP_W-1], pll_i} : {{(FACTOR_W - LCR_TANH_W) {1'b0}}, pll_tanh};
-  wire signed [PROD_W-1:0] pll_err_prod = pll_err_a * pll_err_b;
-
-  assign pll_tanh_sum = pll_err_prod + (pll_flip ? TANH_HALF_FLIP : TANH_HALF);
-  assign pll_lin_sum  = pll_err_prod + LIN_HALF;
+  wire signed [FACTOR_W-1:0] pll_q_signed = pll_i_neg ? -pll_q_wide : pll_q_wide;
+  wire signed [LCR_TANH_W:0] pll_tanh_factor = {1'b0, pll_tanh};
+  wire signed [TANH_PROD_W-1:0] pll_tanh_prod = pll_q_signed * pll_tanh_factor;
+  assign pll_tanh_sum = pll_tanh_prod + (pll_i_neg ? TANH_HALF_FLIP : TANH_HALF);
   wire [LCR_EPS_W-1:0] pll_tanh_eps = pll_tanh_sum[LCR_EPS_W+4:5];
+
+  // linear error
+  wire signed [PROD_W-1:0] pll_lin_prod = pll_q * pll_i;
+  assign pll_lin_sum = pll_lin_prod + LIN_HALF;
   wire signed [LIN_W-1:0] pll_lin_rnd = pll_lin_sum[PROD_W-1:4];
   wire signed [LCR_EPS_W-1:0] pll_lin_eps =
       (pll_lin_rnd > EPS_MAX) ? EPS_MAX[LCR_EPS_W-1:0] :

@@ -38,6 +38,10 @@ def tanh_q(index):
     return round_half_up(127.0 * math.tanh(index / 16.0))
 
 
+def tanh_next_q(index):
+    return tanh_q(min(index + 1, 63))
+
+
 def gain_mant(index):
     return round_half_up(256.0 * 2.0 ** (index / 64.0))
 
@@ -49,7 +53,7 @@ def log2_frac(mantissa):
 # name, address width, outputs as (port, width, function)
 TABLES = [
     ("lcr_sincos_rom", 8, [("sin_mag", 9, sin_q), ("cos_mag", 9, cos_q)]),
-    ("lcr_tanh_rom", 6, [("value", 7, tanh_q)]),
+    ("lcr_tanh_rom", 6, [("value", 7, tanh_q), ("value_next", 7, tanh_next_q)]),
     ("lcr_gain_rom", 6, [("mant", 9, gain_mant)]),
     ("lcr_log2_rom", 6, [("frac", 6, log2_frac)]),
 ]
