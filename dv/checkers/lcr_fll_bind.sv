@@ -1,0 +1,17 @@
+// Attach the FLL checker to every lcr_fll instance
+
+bind lcr_fll lcr_fll_checker u_fll_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pll_state      (pll_state),
+    .pll_handoff_ack(pll_handoff_ack),
+    .pll_fll_restart(pll_fll_restart),
+    .fll_valid_s7   (fll_valid_s7),
+    .fll_accumulate (fll_accumulate),
+    .fll_close      (fll_close),
+    .fll_due        (fll_due),
+    .fll_f_fll      (fll_f_fll),
+    .fll_handoff_req(fll_handoff_req),
+    .fll_estimate   (fll_estimate),
+    .fll_update     (fll_update)
+);
