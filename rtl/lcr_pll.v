@@ -1,6 +1,7 @@
 // Carrier PLL. Every lane forms its phase error and sensitivity at edge 6, the loop sums
 // them and scales the sensitivity at edge 7, and at edge 8 the delay-compensated PI filter
-// writes the phase step and the integrator while the acquisition sequencer steps.
+// writes the phase step and the integrator while the acquisition sequencer steps. The
+// sequencer also takes the FLL's hand-off and parks the loop in holdover during fades.
 
 module lcr_pll (
     clk,
@@ -30,11 +31,23 @@ module lcr_pll (
     ing_running,
     agc_settled,
     dec_locked,
+    agc_fade,
+    fll_f_fll,
+    fll_handoff_req,
+    fll_handoff_step,
+    csr_freq_clamp,
+    csr_hold_limit,
+    csr_grace,
     pll_delta,
     pll_nu,
     pll_state,
     pll_gear_trk,
-    pll_lock_clear
+    pll_lock_clear,
+    pll_handoff_ack,
+    pll_hold,
+    pll_stale,
+    pll_agc_restart,
+    pll_fll_restart
 );
 
   parameter LANES = 32;
@@ -49,6 +62,7 @@ module lcr_pll (
   localparam integer DWELL_W = 16;
   localparam integer TIMEOUT_W = 24;
   localparam integer UNLOCK_W = 16;
+  localparam integer GRACE_W = 16;
 
   input clk;
   input rst_n;
@@ -61,10 +75,7 @@ module lcr_pll (
   input rot_commit_s5;
   input [LANES*LCR_LANE_SMP_W-1:0] rot_data_s5;
   input csr_det_linear;
-  // FLL_DISABLE has no effect until the FLL is present, AGC always hands over to PLL_ACQ.
-  /* verilator lint_off UNUSEDSIGNAL */
   input csr_fll_disable;
-  /* verilator lint_on UNUSEDSIGNAL */
   input [GEAR_W-1:0] csr_gear;
   input [LCR_KMANT_W-1:0] csr_kp_acq_mant;
   input [LCR_KEXP_W-1:0] csr_kp_acq_exp;
@@ -83,11 +94,23 @@ module lcr_pll (
   input ing_running;
   input agc_settled;
   input dec_locked;
+  input agc_fade;
+  input [LCR_FREQ_W-1:0] fll_f_fll;
+  input fll_handoff_req;
+  input [LCR_FREQ_W-1:0] fll_handoff_step;
+  input [LCR_FREQ_W-1:0] csr_freq_clamp;
+  input [LCR_HOLD_LIMIT_W-1:0] csr_hold_limit;
+  input [GRACE_W-1:0] csr_grace;
   output [LCR_PHASE_W-1:0] pll_delta;
   output [LCR_NU_W-1:0] pll_nu;
   output [LCR_STATE_W-1:0] pll_state;
   output pll_gear_trk;
   output pll_lock_clear;
+  output pll_handoff_ack;
+  output pll_hold;
+  output pll_stale;
+  output pll_agc_restart;
+  output pll_fll_restart;
 
   // slot sideband
   reg pll_valid_s6;
@@ -153,25 +176,29 @@ module lcr_pll (
   lcr_pll_loop #(
       .LANES(LANES)
   ) u_loop (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pll_eps_s6     (pll_eps_s6),
-      .pll_sens_s6    (pll_sens_s6),
-      .pll_commit_s6  (pll_commit_s6),
-      .pll_loop_run   (pll_loop_run),
-      .pll_nu_clear   (pll_nu_clear),
-      .pll_trk_next   (pll_trk_next),
-      .csr_comp_m     (csr_comp_m),
-      .csr_kp_acq_mant(csr_kp_acq_mant),
-      .csr_kp_acq_exp (csr_kp_acq_exp),
-      .csr_ki_acq_mant(csr_ki_acq_mant),
-      .csr_ki_acq_exp (csr_ki_acq_exp),
-      .csr_kp_trk_mant(csr_kp_trk_mant),
-      .csr_kp_trk_exp (csr_kp_trk_exp),
-      .csr_ki_trk_mant(csr_ki_trk_mant),
-      .csr_ki_trk_exp (csr_ki_trk_exp),
-      .pll_delta      (pll_delta),
-      .pll_nu         (pll_nu)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pll_eps_s6      (pll_eps_s6),
+      .pll_sens_s6     (pll_sens_s6),
+      .pll_commit_s6   (pll_commit_s6),
+      .pll_loop_run    (pll_loop_run),
+      .pll_nu_clear    (pll_nu_clear),
+      .pll_trk_next    (pll_trk_next),
+      .pll_handoff_ack (pll_handoff_ack),
+      .fll_f_fll       (fll_f_fll),
+      .fll_handoff_step(fll_handoff_step),
+      .csr_freq_clamp  (csr_freq_clamp),
+      .csr_comp_m      (csr_comp_m),
+      .csr_kp_acq_mant (csr_kp_acq_mant),
+      .csr_kp_acq_exp  (csr_kp_acq_exp),
+      .csr_ki_acq_mant (csr_ki_acq_mant),
+      .csr_ki_acq_exp  (csr_ki_acq_exp),
+      .csr_kp_trk_mant (csr_kp_trk_mant),
+      .csr_kp_trk_exp  (csr_kp_trk_exp),
+      .csr_ki_trk_mant (csr_ki_trk_mant),
+      .csr_ki_trk_exp  (csr_ki_trk_exp),
+      .pll_delta       (pll_delta),
+      .pll_nu          (pll_nu)
   );
 
   // sequencer
@@ -182,21 +209,31 @@ module lcr_pll (
       .pll_gap_s7     (pll_gap_s7),
       .pll_commit_s6  (pll_commit_s6),
       .pll_commit_s7  (pll_commit_s7),
+      .csr_fll_disable(csr_fll_disable),
       .csr_gear       (csr_gear),
       .csr_gear_dwell (csr_gear_dwell),
       .csr_acq_timeout(csr_acq_timeout),
       .csr_unlock_n   (csr_unlock_n),
+      .csr_hold_limit (csr_hold_limit),
+      .csr_grace      (csr_grace),
       .csr_enable     (csr_enable),
       .csr_reacquire  (csr_reacquire),
       .ing_running    (ing_running),
       .agc_settled    (agc_settled),
+      .agc_fade       (agc_fade),
       .dec_locked     (dec_locked),
+      .fll_handoff_req(fll_handoff_req),
       .pll_loop_run   (pll_loop_run),
       .pll_nu_clear   (pll_nu_clear),
       .pll_trk_next   (pll_trk_next),
       .pll_state      (pll_state),
       .pll_gear_trk   (pll_gear_trk),
-      .pll_lock_clear (pll_lock_clear)
+      .pll_lock_clear (pll_lock_clear),
+      .pll_handoff_ack(pll_handoff_ack),
+      .pll_hold       (pll_hold),
+      .pll_stale      (pll_stale),
+      .pll_agc_restart(pll_agc_restart),
+      .pll_fll_restart(pll_fll_restart)
   );
 
 endmodule

@@ -1,6 +1,7 @@
 // Block sums and PI filter of the carrier loop. Edge 7 adds up the lane errors and
 // sensitivities and picks the gains of the gear that the next filter step will use. Edge
-// 8 saturates the compensated error from lcr_pll_comp and writes delta and nu.
+// 8 saturates the compensated error from lcr_pll_comp and writes delta and nu, holding
+// f_fll + nu within FREQ_CLAMP, and a hand-off from the FLL moves f_fll into nu.
 
 module lcr_pll_loop (
     clk,
@@ -11,6 +12,10 @@ module lcr_pll_loop (
     pll_loop_run,
     pll_nu_clear,
     pll_trk_next,
+    pll_handoff_ack,
+    fll_f_fll,
+    fll_handoff_step,
+    csr_freq_clamp,
     csr_comp_m,
     csr_kp_acq_mant,
     csr_kp_acq_exp,
@@ -39,6 +44,8 @@ module lcr_pll_loop (
   localparam integer NU_FULL_W = LCR_NU_W + LCR_GAIN_RND;
   localparam integer DV_FULL_W = LCR_EC_W + GAIN_W + 1;
   localparam integer DV_W = DV_FULL_W - LCR_GAIN_RND;
+  localparam integer NU_FRAC_W = LCR_NU_W - LCR_FREQ_W;
+  localparam integer CLAMP_W = LCR_FREQ_W + 2;
 
   localparam signed [EC_DIFF_W-1:0] EC_MAX = (1 << (LCR_EC_W - 1)) - 1;
   localparam signed [EC_DIFF_W-1:0] EC_MIN = -(1 << (LCR_EC_W - 1));
@@ -54,6 +61,10 @@ module lcr_pll_loop (
   input pll_loop_run;
   input pll_nu_clear;
   input pll_trk_next;
+  input pll_handoff_ack;
+  input [LCR_FREQ_W-1:0] fll_f_fll;
+  input [LCR_FREQ_W-1:0] fll_handoff_step;
+  input [LCR_FREQ_W-1:0] csr_freq_clamp;
   input [LCR_COMPM_W-1:0] csr_comp_m;
   input [LCR_KMANT_W-1:0] csr_kp_acq_mant;
   input [LCR_KEXP_W-1:0] csr_kp_acq_exp;
@@ -78,6 +89,7 @@ module lcr_pll_loop (
   reg [LCR_KEXP_W-1:0] pll_kp_trk_exp_active;
   reg [LCR_KMANT_W-1:0] pll_ki_trk_mant_active;
   reg [LCR_KEXP_W-1:0] pll_ki_trk_exp_active;
+  reg [LCR_FREQ_W-1:0] pll_freq_clamp_active;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,6 +101,7 @@ module lcr_pll_loop (
       pll_kp_trk_exp_active  <= LCR_RST_KP_TRK[LCR_K_EXP_LSB+:LCR_KEXP_W];
       pll_ki_trk_mant_active <= LCR_RST_KI_TRK[LCR_K_MANT_LSB+:LCR_KMANT_W];
       pll_ki_trk_exp_active  <= LCR_RST_KI_TRK[LCR_K_EXP_LSB+:LCR_KEXP_W];
+      pll_freq_clamp_active  <= LCR_RST_FREQ_CLAMP[LCR_FREQ_W-1:0];
     end else if (pll_commit_s6) begin
       pll_kp_acq_mant_active <= csr_kp_acq_mant;
       pll_kp_acq_exp_active  <= csr_kp_acq_exp;
@@ -98,6 +111,7 @@ module lcr_pll_loop (
       pll_kp_trk_exp_active  <= csr_kp_trk_exp;
       pll_ki_trk_mant_active <= csr_ki_trk_mant;
       pll_ki_trk_exp_active  <= csr_ki_trk_exp;
+      pll_freq_clamp_active  <= csr_freq_clamp;
     end
   end
 
@@ -236,6 +250,42 @@ module lcr_pll_loop (
     end
   end
 
+  // frequency clamp
+  // The check reads nu and f_fll from before the step, so it stays off the recurrence and
+  // the integrator can pass the limit by one step at most. FREQ_CLAMP is read as unsigned.
+  wire signed [CLAMP_W-1:0] pll_nu_hi = {
+    {(CLAMP_W - LCR_FREQ_W) {pll_nu[LCR_NU_W-1]}}, pll_nu[LCR_NU_W-1:NU_FRAC_W]
+  };
+  wire signed [CLAMP_W-1:0] pll_f_fll = {
+    {(CLAMP_W - LCR_FREQ_W) {fll_f_fll[LCR_FREQ_W-1]}}, fll_f_fll
+  };
+  wire signed [CLAMP_W-1:0] pll_clamp = {{(CLAMP_W - LCR_FREQ_W) {1'b0}}, pll_freq_clamp_active};
+  wire signed [CLAMP_W-1:0] pll_freq_total = pll_nu_hi + pll_f_fll;
+  wire pll_over_clamp = (pll_freq_total > pll_clamp);
+  wire pll_under_clamp = (pll_freq_total < -pll_clamp);
+
+  // Only the low 32 bits of the limits are kept, as for any step of the wrapping nu.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CLAMP_W-1:0] pll_limit_high = pll_clamp - pll_f_fll;
+  wire signed [CLAMP_W-1:0] pll_limit_low = -pll_clamp - pll_f_fll;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [LCR_NU_W-1:0] pll_nu_step;
+
+  always @(*) begin
+    if (pll_over_clamp) begin
+      pll_nu_step = {pll_limit_high[LCR_FREQ_W-1:0], {NU_FRAC_W{1'b0}}};
+    end else if (pll_under_clamp) begin
+      pll_nu_step = {pll_limit_low[LCR_FREQ_W-1:0], {NU_FRAC_W{1'b0}}};
+    end else begin
+      pll_nu_step = pll_nu_next;
+    end
+  end
+
+  // hand-off
+  wire [LCR_FREQ_W-1:0] pll_nu_hi_handoff =
+      pll_nu[LCR_NU_W-1:NU_FRAC_W] + fll_f_fll + fll_handoff_step;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pll_delta <= {LCR_PHASE_W{1'b0}};
@@ -244,8 +294,10 @@ module lcr_pll_loop (
       pll_delta <= pll_loop_run ? pll_delta_next : {LCR_PHASE_W{1'b0}};
       if (pll_nu_clear) begin
         pll_nu <= {LCR_NU_W{1'b0}};
+      end else if (pll_handoff_ack) begin
+        pll_nu <= {pll_nu_hi_handoff, pll_nu[NU_FRAC_W-1:0]};
       end else if (pll_loop_run) begin
-        pll_nu <= pll_nu_next;
+        pll_nu <= pll_nu_step;
       end
     end
   end
