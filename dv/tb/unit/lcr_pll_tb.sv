@@ -18,6 +18,11 @@ module lcr_pll_tb;
   import "DPI-C" function void lcr_pll_tb_expected(
     output longint delta, output longint nu, output int state, output int gear_trk,
     output int lock_clear);
+  import "DPI-C" function void lcr_pll_tb_fll_inputs(
+    output int fade, output int handoff_req, output int f_fll, output int handoff_step);
+  import "DPI-C" function void lcr_pll_tb_expected_seq(
+    output int handoff_ack, output int hold, output int stale, output int agc_restart,
+    output int fll_restart);
   import "DPI-C" function int lcr_pll_tb_model_differs(input int cycle);
   import "DPI-C" function void lcr_pll_tb_explain();
   import "DPI-C" function int lcr_pll_tb_corners();
@@ -32,6 +37,9 @@ module lcr_pll_tb;
   localparam integer CFG_GEAR_DWELL = 6;
   localparam integer CFG_ACQ_TIMEOUT = 7;
   localparam integer CFG_UNLOCK_N = 8;
+  localparam integer CFG_FADE_EXIT = 14;
+  localparam integer CFG_HOLD = 15;
+  localparam integer CFG_FREQ_CLAMP = 18;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -62,12 +70,24 @@ module lcr_pll_tb;
   logic ing_running = 1'b0;
   logic agc_settled = 1'b0;
   logic dec_locked = 1'b0;
+  logic agc_fade = 1'b0;
+  logic [LCR_FREQ_W-1:0] fll_f_fll = '0;
+  logic fll_handoff_req = 1'b0;
+  logic [LCR_FREQ_W-1:0] fll_handoff_step = '0;
+  logic [LCR_FREQ_W-1:0] csr_freq_clamp = '0;
+  logic [LCR_HOLD_LIMIT_W-1:0] csr_hold_limit = '0;
+  logic [15:0] csr_grace = '0;
 
   wire [LCR_PHASE_W-1:0] pll_delta;
   wire [LCR_NU_W-1:0] pll_nu;
   wire [LCR_STATE_W-1:0] pll_state;
   wire pll_gear_trk;
   wire pll_lock_clear;
+  wire pll_handoff_ack;
+  wire pll_hold;
+  wire pll_stale;
+  wire pll_agc_restart;
+  wire pll_fll_restart;
 
   lcr_pll #(
       .LANES(LANES)
@@ -99,11 +119,23 @@ module lcr_pll_tb;
       .ing_running    (ing_running),
       .agc_settled    (agc_settled),
       .dec_locked     (dec_locked),
+      .agc_fade       (agc_fade),
+      .fll_f_fll      (fll_f_fll),
+      .fll_handoff_req(fll_handoff_req),
+      .fll_handoff_step(fll_handoff_step),
+      .csr_freq_clamp (csr_freq_clamp),
+      .csr_hold_limit (csr_hold_limit),
+      .csr_grace      (csr_grace),
       .pll_delta      (pll_delta),
       .pll_nu         (pll_nu),
       .pll_state      (pll_state),
       .pll_gear_trk   (pll_gear_trk),
-      .pll_lock_clear (pll_lock_clear)
+      .pll_lock_clear (pll_lock_clear),
+      .pll_handoff_ack(pll_handoff_ack),
+      .pll_hold       (pll_hold),
+      .pll_stale      (pll_stale),
+      .pll_agc_restart(pll_agc_restart),
+      .pll_fll_restart(pll_fll_restart)
   );
 
   always #5 clk = ~clk;
@@ -126,6 +158,7 @@ module lcr_pll_tb;
   task automatic apply_inputs();
     int reset_value, valid, first, gap, commit, enable, reacquire, running, settled, locked;
     int loop_cfg, kp_acq, ki_acq, kp_trk, ki_trk, comp, dwell, timeout, unlock_n, lane;
+    int fade, handoff_req, f_fll, handoff_step, fade_exit, hold;
 
     lcr_pll_tb_controls(reset_value, valid, first, gap, commit, enable, reacquire, running,
                         settled, locked);
@@ -168,12 +201,37 @@ module lcr_pll_tb;
     csr_gear_dwell = dwell[15:0];
     csr_acq_timeout = timeout[23:0];
     csr_unlock_n = unlock_n[15:0];
+
+    lcr_pll_tb_fll_inputs(fade, handoff_req, f_fll, handoff_step);
+    agc_fade = fade[0];
+    fll_handoff_req = handoff_req[0];
+    fll_f_fll = f_fll;
+    fll_handoff_step = handoff_step;
+    fade_exit = lcr_pll_tb_shadow(CFG_FADE_EXIT);
+    hold = lcr_pll_tb_shadow(CFG_HOLD);
+    csr_grace = fade_exit[LCR_GRACE_LSB+:16];
+    csr_hold_limit = hold[LCR_HOLD_LIMIT_W-1:0];
+    csr_freq_clamp = lcr_pll_tb_shadow(CFG_FREQ_CLAMP);
+  endtask
+
+  // The acknowledge is combinational, so it is compared before the edge that takes it.
+  task automatic check_ack();
+    int handoff_ack, hold, stale, agc_restart, fll_restart;
+
+    lcr_pll_tb_expected_seq(handoff_ack, hold, stale, agc_restart, fll_restart);
+    if (pll_handoff_ack !== handoff_ack[0]) begin
+      $display("MISMATCH cycle %0d pll_handoff_ack expected %0d observed %0d", cycle,
+               handoff_ack, pll_handoff_ack);
+      lcr_pll_tb_explain();
+      $display("FAIL seed %0d at cycle %0d", seed, cycle);
+      $fatal(1, "lcr_pll differs from the reference");
+    end
   endtask
 
   // one line per differing output, then stop
   task automatic check_outputs();
     longint delta, nu;
-    int state, gear_trk, lock_clear;
+    int state, gear_trk, lock_clear, handoff_ack, hold, stale, agc_restart, fll_restart;
     bit bad = 1'b0;
 
     lcr_pll_tb_expected(delta, nu, state, gear_trk, lock_clear);
@@ -201,6 +259,25 @@ module lcr_pll_tb;
                pll_lock_clear);
       bad = 1'b1;
     end
+    lcr_pll_tb_expected_seq(handoff_ack, hold, stale, agc_restart, fll_restart);
+    if (pll_hold !== hold[0]) begin
+      $display("MISMATCH cycle %0d pll_hold expected %0d observed %0d", cycle, hold, pll_hold);
+      bad = 1'b1;
+    end
+    if (pll_stale !== stale[0]) begin
+      $display("MISMATCH cycle %0d pll_stale expected %0d observed %0d", cycle, stale, pll_stale);
+      bad = 1'b1;
+    end
+    if (pll_agc_restart !== agc_restart[0]) begin
+      $display("MISMATCH cycle %0d pll_agc_restart expected %0d observed %0d", cycle,
+               agc_restart, pll_agc_restart);
+      bad = 1'b1;
+    end
+    if (pll_fll_restart !== fll_restart[0]) begin
+      $display("MISMATCH cycle %0d pll_fll_restart expected %0d observed %0d", cycle,
+               fll_restart, pll_fll_restart);
+      bad = 1'b1;
+    end
     if (!bad && lcr_pll_tb_model_differs(cycle) != 0) begin
       $display("FAIL: the model's lcr_pll step differs from the reference in cycle %0d", cycle);
       bad = 1'b1;
@@ -222,11 +299,13 @@ module lcr_pll_tb;
 
     lcr_pll_tb_next();
     apply_inputs();
+    #1 check_ack();
     for (cycle = 1; cycle < cycles; cycle++) begin
       @(negedge clk);
       check_outputs();
       lcr_pll_tb_next();
       apply_inputs();
+      #1 check_ack();
     end
     @(negedge clk);
     check_outputs();

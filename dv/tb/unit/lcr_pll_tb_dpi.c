@@ -18,12 +18,17 @@ extern "C" {
 #define GEAR_TRK 2
 #define COMP_SHIFT 17
 
-/* register reset values from the interface specification */
+/* register reset values from lcr_regs.vh */
 static const uint32_t spec_reset[LCR_FX_CFG_COUNT] = {
     0x00000000u, 0x000E0A0Au, 0x00140DB5u, 0x000D0A0Au, 0x00120DB5u,
     0x00000099u, 0x00000400u, 0x00000000u, 0x00000100u, 0x00000440u,
-    0x00400A62u, 0x00408068u, 0x00000080u,
+    0x00403062u, 0x00408068u, 0x00000080u, 0x00C31580u, 0x01000010u, 0x00100000u,
+    0x004021ECu, 0x00155555u, 0x21555555u,
 };
+
+/* 1 MHz and 400 MHz in cycles per symbol */
+#define FREQ_1MHZ 0x00155555u
+#define FREQ_400MHZ 0x21555555u
 
 /* inputs of lcr_pll in one cycle */
 typedef struct {
@@ -40,6 +45,10 @@ typedef struct {
     int running;
     int settled;
     int locked;
+    int fade;
+    int handoff_req;
+    int32_t f_fll;
+    int32_t handoff_step;
 } stimulus_t;
 
 typedef struct {
@@ -70,6 +79,15 @@ typedef struct {
     uint32_t unlocked_slots;
     int lock_gained;
     int reset_gains;
+    int remembered;
+    int return_entry;
+    uint32_t hold_slots;
+    uint32_t grace;
+    int hold;
+    int stale;
+    int agc_restart;
+    int fll_restart;
+    int handoff_ack;
 } reference_t;
 
 /* last loop step, for the mismatch report */
@@ -112,6 +130,15 @@ enum {
     CORNER_REACQ_UNLOCK,
     CORNER_REACQ_TIMEOUT,
     CORNER_DISABLE_IN_LOOP,
+    CORNER_FLL,
+    CORNER_HOLDOVER,
+    CORNER_HANDOFF,
+    CORNER_NU_CLAMP,
+    CORNER_HOLD_LIMIT,
+    CORNER_FADE_RETURN,
+    CORNER_HOLD_REACQUIRE,
+    CORNER_GRACE,
+    CORNER_HANDOFF_WAITS,
     CORNER_COUNT
 };
 
@@ -141,6 +168,15 @@ static const char *const corner_name[CORNER_COUNT] = {
     "reacquire by lock loss",
     "reacquire by timeout",
     "ENABLE cleared in the loop",
+    "state FLL",
+    "state HOLDOVER",
+    "hand-off taken",
+    "integrator step clamped",
+    "holdover limit",
+    "fade end returns",
+    "reacquire deferred in holdover",
+    "grace holds the unlock count",
+    "hand-off behind a higher priority",
 };
 
 /* stimulus regime, redrawn at random intervals */
@@ -156,6 +192,8 @@ typedef struct {
     int reacquire_per_mille;
     int commit_per_mille;
     int scramble_percent;
+    int fade_toggle;
+    int handoff_per_mille;
 } regime_t;
 
 typedef struct {
@@ -172,6 +210,7 @@ typedef struct {
     int off_left;
     int reset_at;
     int reset_left;
+    int restart_seen;
     int cycle;
     uint32_t slot_valid_history;
     lcr_fx_t *model;
@@ -228,7 +267,7 @@ static void scramble_shadow(lcr_fx_cfg_t *shadow, int fields)
 {
     for (int n = 0; n < fields; n++) {
         uint32_t *reg = shadow->reg;
-        uint32_t pick = draw(9);
+        uint32_t pick = draw(13);
         uint32_t gear;
 
         switch (pick) {
@@ -259,8 +298,24 @@ static void scramble_shadow(lcr_fx_cfg_t *shadow, int fields)
         case 7:
             reg[LCR_FX_CFG_ACQ_TIMEOUT] = draw(2) ? 0u : (draw(10) ? 1u + draw(150) : 0xFFFFFFu);
             break;
-        default:
+        case 8:
             reg[LCR_FX_CFG_UNLOCK_N] = draw(10) ? draw(40) : 0xFFFFu;
+            break;
+        case 9:
+            /* from 1 MHz to 400 MHz mostly, now and then tight or wide open */
+            if (draw(4))
+                reg[LCR_FX_CFG_FREQ_CLAMP] = FREQ_1MHZ + draw(FREQ_400MHZ - FREQ_1MHZ);
+            else
+                reg[LCR_FX_CFG_FREQ_CLAMP] = draw(2) ? draw(FREQ_1MHZ) : 0x7FFFFFFFu - draw(1u << 16);
+            break;
+        case 10:
+            reg[LCR_FX_CFG_HOLD] = draw(4) ? 1u + draw(400) : spec_reset[LCR_FX_CFG_HOLD];
+            break;
+        case 11:
+            reg[LCR_FX_CFG_FADE_EXIT] = (draw(3) ? draw(40) : draw(65536)) << 16 | 0x10u;
+            break;
+        default:
+            reg[LCR_FX_CFG_LOOP] ^= 2u;
             break;
         }
     }
@@ -283,6 +338,8 @@ static void new_regime(void)
     r->reacquire_per_mille = draw(3) ? 0 : 1 + (int)draw(5);
     r->commit_per_mille = draw(4) ? 2 + (int)draw(20) : 0;
     r->scramble_percent = (int)draw(5);
+    r->fade_toggle = draw(3) ? 0 : 1 + (int)draw(8);
+    r->handoff_per_mille = draw(2) ? 2 + (int)draw(20) : 0;
 }
 
 /* Sample pairs: uniform, extremes, low-noise BPSK at a common phase, and a mix. */
@@ -359,6 +416,29 @@ static void draw_controls(void)
     if ((int)draw(1000) < r->lock_toggle)
         in->locked = (int)draw(100) < r->lock_bias;
     in->reacquire = chance_per_mille(r->reacquire_per_mille);
+
+    if (r->fade_toggle && (int)draw(1000) < r->fade_toggle)
+        in->fade = !in->fade;
+    else if (!r->fade_toggle)
+        in->fade = 0;
+
+    /* The FLL's registers: a request rises in FLL, and an ack or an entry clears it. */
+    if (bench.ref.handoff_ack) {
+        in->handoff_req = 0;
+        in->f_fll = 0;
+    }
+    /* the FLL drops a request at the edge that sees the restart, so it shows one clock more */
+    if (bench.restart_seen)
+        in->handoff_req = 0;
+    bench.restart_seen = bench.ref.fll_restart;
+    if (!in->handoff_req && chance_per_mille(r->handoff_per_mille)
+        && (bench.ref.state == LCR_FX_ST_FLL || draw(10) == 0)) {
+        in->handoff_req = 1;
+        in->handoff_step = (int32_t)(lcr_rng_next(&bench.rng) >> 32) >> draw(12);
+    }
+    if (!in->handoff_req && draw(50) == 0)
+        in->f_fll = draw(3) ? (int32_t)(lcr_rng_next(&bench.rng) >> 32) >> (2 + draw(20))
+                            : (int32_t)(lcr_rng_next(&bench.rng) >> 32);
 }
 
 static void draw_slot(void)
@@ -446,39 +526,89 @@ static int differs(const uint32_t *a, const uint32_t *b, int index, uint32_t mas
     return ((a[index] ^ b[index]) & mask) != 0;
 }
 
-/* Sequencer rules in priority order, with FLL and fades absent. */
+static int loop_state(const uint32_t *cfg)
+{
+    return field(cfg, LCR_FX_CFG_LOOP, 1, 1) ? LCR_FX_ST_PLL_ACQ : LCR_FX_ST_FLL;
+}
+
+/* The acknowledge is formed in the cycle, from registers only. */
+static int handoff_ack(const reference_t *cur, const stimulus_t *in)
+{
+    return in->enable && cur->state == LCR_FX_ST_FLL && in->handoff_req && !in->reacquire
+           && !(cur->s7.valid && cur->s7.gap) && !in->fade && !cur->fll_restart;
+}
+
+/* Sequencer rules in priority order. */
 static void sequencer_step(const reference_t *cur, const stimulus_t *in, const uint32_t *cfg,
                            reference_t *next)
 {
     int state = cur->state;
     int next_state = state;
-    int restart = 0;
+    int enter = 0;
     int valid = cur->s7.valid;
+    int gap = valid && cur->s7.gap;
     int locked = in->locked && !cur->lock_clear;
+    int settled = in->settled && !cur->agc_restart;
     uint32_t dwell = field(cfg, LCR_FX_CFG_GEAR_DWELL, 0, 16);
     uint32_t timeout = field(cfg, LCR_FX_CFG_ACQ_TIMEOUT, 0, 24);
     uint32_t unlock_n = field(cfg, LCR_FX_CFG_UNLOCK_N, 0, 16);
+    uint32_t hold_limit = field(cfg, LCR_FX_CFG_HOLD, 0, 24);
+    uint32_t grace = field(cfg, LCR_FX_CFG_FADE_EXIT, 16, 16);
+    int restart_state = loop_state(cfg);
 
     bench.trace.cause = "";
+    next->agc_restart = 0;
+    next->handoff_ack = handoff_ack(cur, in);
+    if (in->handoff_req && state == LCR_FX_ST_FLL && !next->handoff_ack && in->enable)
+        bench.corner[CORNER_HANDOFF_WAITS]++;
+
     if (!in->enable) {
         next_state = LCR_FX_ST_IDLE;
         if (in_loop(state))
             bench.corner[CORNER_DISABLE_IN_LOOP]++;
-    } else if (in_loop(state)) {
+    } else if (state == LCR_FX_ST_HOLDOVER) {
+        next->hold_slots = count_up(cur->hold_slots);
+        if (next->hold_slots >= hold_limit) {
+            next_state = LCR_FX_ST_AGC;
+            next->stale = 1;
+            next->agc_restart = 1;
+            bench.corner[CORNER_HOLD_LIMIT]++;
+        } else {
+            if (in->reacquire || gap) {
+                next->remembered = restart_state;
+                next->return_entry = 1;
+                bench.corner[CORNER_HOLD_REACQUIRE]++;
+            }
+            if (!in->fade) {
+                next_state = next->remembered;
+                enter = next->return_entry;
+                next->grace = grace;
+                bench.corner[CORNER_FADE_RETURN]++;
+            }
+        }
+    } else if (state == LCR_FX_ST_FLL || in_loop(state)) {
         const char *cause = NULL;
 
         if (in->reacquire)
             cause = "reacquire";
-        else if (valid && cur->s7.gap)
+        else if (gap)
             cause = "gap";
 
-        if (valid) {
+        if (valid && in_loop(state)) {
+            int in_grace = cur->grace > 0;
+
+            if (in_grace)
+                next->grace = cur->grace - 1;
             next->lock_gained = cur->lock_gained || locked;
             if (locked)
                 next->unlocked_slots = 0;
-            else if (cur->lock_gained)
+            else if (cur->lock_gained && in_grace) {
+                next->unlocked_slots = 0;
+                bench.corner[CORNER_GRACE]++;
+            } else if (cur->lock_gained)
                 next->unlocked_slots = count_up(cur->unlocked_slots);
-            if (!cause && !locked && cur->lock_gained && next->unlocked_slots >= unlock_n)
+            if (!cause && !locked && cur->lock_gained && !in_grace
+                && next->unlocked_slots >= unlock_n)
                 cause = "unlock";
 
             if (state == LCR_FX_ST_PLL_ACQ && !next->lock_gained) {
@@ -491,8 +621,8 @@ static void sequencer_step(const reference_t *cur, const stimulus_t *in, const u
         }
 
         if (cause) {
-            next_state = LCR_FX_ST_PLL_ACQ;
-            restart = 1;
+            next_state = restart_state;
+            enter = 1;
             bench.trace.cause = cause;
             if (!strcmp(cause, "reacquire"))
                 bench.corner[CORNER_REACQ_CMD]++;
@@ -502,6 +632,12 @@ static void sequencer_step(const reference_t *cur, const stimulus_t *in, const u
                 bench.corner[CORNER_REACQ_UNLOCK]++;
             else
                 bench.corner[CORNER_REACQ_TIMEOUT]++;
+        } else if (in->fade) {
+            next_state = LCR_FX_ST_HOLDOVER;
+        } else if (next->handoff_ack) {
+            next_state = LCR_FX_ST_PLL_ACQ;
+            enter = 1;
+            bench.corner[CORNER_HANDOFF]++;
         } else if (state == LCR_FX_ST_PLL_ACQ && valid && locked && next->dwell >= dwell) {
             next_state = LCR_FX_ST_TRACK;
             bench.corner[CORNER_TO_TRACK]++;
@@ -510,20 +646,39 @@ static void sequencer_step(const reference_t *cur, const stimulus_t *in, const u
         if (in->running)
             next_state = LCR_FX_ST_AGC;
     } else if (state == LCR_FX_ST_AGC) {
-        if (in->settled) {
-            next_state = LCR_FX_ST_PLL_ACQ;
-            restart = 1;
+        if (settled) {
+            next_state = restart_state;
+            enter = 1;
         }
     }
 
-    if (restart) {
+    if (next_state == LCR_FX_ST_HOLDOVER && state != LCR_FX_ST_HOLDOVER) {
+        next->remembered = state;
+        next->return_entry = 0;
+        next->hold_slots = 0;
+    }
+    if (state == LCR_FX_ST_HOLDOVER && next_state != LCR_FX_ST_HOLDOVER)
+        next->return_entry = 0;
+    if (enter) {
         next->dwell = 0;
         next->acq_slots = 0;
         next->unlocked_slots = 0;
         next->lock_gained = 0;
+        next->grace = 0;
+    }
+    if (next_state == LCR_FX_ST_IDLE) {
+        next->stale = 0;
+        next->return_entry = 0;
+        next->hold_slots = 0;
+        next->grace = 0;
+    } else if (locked && in_loop(state)) {
+        next->stale = 0;
     }
     next->state = next_state;
-    next->lock_clear = next_state == LCR_FX_ST_IDLE || next_state == LCR_FX_ST_AGC || restart;
+    next->hold = next_state == LCR_FX_ST_HOLDOVER;
+    next->fll_restart = enter && next_state == LCR_FX_ST_FLL;
+    next->lock_clear = next_state == LCR_FX_ST_IDLE || next_state == LCR_FX_ST_AGC
+                       || next_state == LCR_FX_ST_FLL || (enter && next_state == LCR_FX_ST_PLL_ACQ);
 }
 
 static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t *next)
@@ -601,7 +756,24 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
     }
     next->delta[0] = delta;
     next->nu_step[0] = nu_step;
-    next->nu = enabled ? lcr_fx_wrap(cur->nu + nu_step, 48) : 0;
+    if (!enabled) {
+        next->nu = 0;
+    } else if (handoff_ack(cur, in)) {
+        /* the hand-off is not clamped, because f_fll already was */
+        next->nu = lcr_fx_wrap(cur->nu + ((int64_t)in->f_fll + in->handoff_step) * 65536, 48);
+    } else if (cur->s7.valid && in_loop(cur->state)) {
+        uint32_t clamp = cfg[LCR_FX_CFG_FREQ_CLAMP];
+        int64_t total = lcr_fx_asr(cur->nu, 16) + in->f_fll;
+
+        if (total > (int64_t)clamp)
+            next->nu = lcr_fx_wrap(((int64_t)clamp - in->f_fll) * 65536, 48);
+        else if (total < -(int64_t)clamp)
+            next->nu = lcr_fx_wrap((-(int64_t)clamp - in->f_fll) * 65536, 48);
+        else
+            next->nu = lcr_fx_wrap(cur->nu + nu_step, 48);
+        if (total > (int64_t)clamp || total < -(int64_t)clamp)
+            bench.corner[CORNER_NU_CLAMP]++;
+    }
     next->gear_trk = trk;
 
     sequencer_step(cur, in, cfg, next);
@@ -684,6 +856,12 @@ static void reference_clock(void)
     case LCR_FX_ST_TRACK:
         bench.corner[CORNER_TRACK]++;
         break;
+    case LCR_FX_ST_FLL:
+        bench.corner[CORNER_FLL]++;
+        break;
+    case LCR_FX_ST_HOLDOVER:
+        bench.corner[CORNER_HOLDOVER]++;
+        break;
     default:
         break;
     }
@@ -721,7 +899,11 @@ static void model_clock(void)
     fx->cur.csr.reacquire = bench.in.reacquire;
     fx->cur.ing.running = bench.in.running;
     fx->cur.agc.settled = bench.in.settled;
+    fx->cur.agc.fade = bench.in.fade;
     fx->cur.dec.locked = bench.in.locked;
+    fx->cur.fll.f_fll = bench.in.f_fll;
+    fx->cur.fll.handoff_req = bench.in.handoff_req;
+    fx->cur.fll.handoff_step = bench.in.handoff_step;
 
     bench.model_next.pll = *pll;
     lcr_fx_pll_clock(fx, &bench.model_next);
@@ -780,6 +962,25 @@ int lcr_pll_tb_lane(int lane)
     return (bench.in.in_i[lane] & 0x3FF) | ((bench.in.in_q[lane] & 0x3FF) << 10);
 }
 
+void lcr_pll_tb_fll_inputs(int *fade, int *handoff_req, int *f_fll, int *handoff_step)
+{
+    *fade = bench.in.fade;
+    *handoff_req = bench.in.handoff_req;
+    *f_fll = bench.in.f_fll;
+    *handoff_step = bench.in.handoff_step;
+}
+
+/* The acknowledge of the cycle whose inputs were last drawn, and the new registers. */
+void lcr_pll_tb_expected_seq(int *handoff_ack, int *hold, int *stale, int *agc_restart,
+                             int *fll_restart)
+{
+    *handoff_ack = bench.ref.handoff_ack;
+    *hold = bench.ref.hold;
+    *stale = bench.ref.stale;
+    *agc_restart = bench.ref.agc_restart;
+    *fll_restart = bench.ref.fll_restart;
+}
+
 int lcr_pll_tb_shadow(int index)
 {
     return (int)bench.in.shadow.reg[index];
@@ -825,6 +1026,13 @@ int lcr_pll_tb_model_differs(int cycle)
     if (pll->gear_trk != bench.ref.gear_trk) {
         printf("MISMATCH cycle %d model pll_gear_trk expected %d observed %d\n", cycle,
                bench.ref.gear_trk, pll->gear_trk);
+        bad = 1;
+    }
+    if (pll->stale != bench.ref.stale || pll->agc_restart != bench.ref.agc_restart
+        || pll->fll_restart != bench.ref.fll_restart) {
+        printf("MISMATCH cycle %d model stale/agc_restart/fll_restart expected %d/%d/%d "
+               "observed %d/%d/%d\n", cycle, bench.ref.stale, bench.ref.agc_restart,
+               bench.ref.fll_restart, pll->stale, pll->agc_restart, pll->fll_restart);
         bad = 1;
     }
     if (pll->lock_clear != bench.ref.lock_clear) {

@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/lcr_fll_pair.v
+rtl/lcr_fll_cordic.v
+rtl/lcr_fll.v
+dv/tb/unit/lcr_fll_tb.sv
