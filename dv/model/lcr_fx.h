@@ -94,6 +94,29 @@ typedef struct {
     int csr_reacquire;
     int csr_ovf_clear;
     int obuf_shown;                     /* beats on the port, held while stalled */
+
+    uint32_t dop_f_eph;
+    int dop_applied;
+    int dop_late;
+    int dop_count;
+    int dop_full;
+    int dop_empty;
+
+    uint32_t fll_f_fll;
+    int fll_handoff_req;
+    uint32_t fll_handoff_step;
+    uint32_t fll_estimate;
+    int fll_update;
+
+    int pll_handoff_ack;                /* combinational, from the current registers */
+    int pll_hold;
+    int pll_stale;
+    int pll_agc_restart;
+    int pll_fll_restart;
+
+    int agc_fade;
+    int agc_fade_start;
+    int agc_fade_end;
 } lcr_fx_obs_t;
 
 /* scalar ids for lcr_fx_obs_scalar() and the DPI accessor */
@@ -146,6 +169,25 @@ enum {
     LCR_FX_CSR_REACQUIRE,
     LCR_FX_CSR_OVF_CLEAR,
     LCR_FX_OBUF_SHOWN,
+    LCR_FX_DOP_F_EPH,
+    LCR_FX_DOP_APPLIED,
+    LCR_FX_DOP_LATE,
+    LCR_FX_DOP_COUNT,
+    LCR_FX_DOP_FULL,
+    LCR_FX_DOP_EMPTY,
+    LCR_FX_FLL_F_FLL,
+    LCR_FX_FLL_HANDOFF_REQ,
+    LCR_FX_FLL_HANDOFF_STEP,
+    LCR_FX_FLL_ESTIMATE,
+    LCR_FX_FLL_UPDATE,
+    LCR_FX_PLL_HANDOFF_ACK,
+    LCR_FX_PLL_HOLD,
+    LCR_FX_PLL_STALE,
+    LCR_FX_PLL_AGC_RESTART,
+    LCR_FX_PLL_FLL_RESTART,
+    LCR_FX_AGC_FADE,
+    LCR_FX_AGC_FADE_START,
+    LCR_FX_AGC_FADE_END,
     LCR_FX_OBS_COUNT
 };
 

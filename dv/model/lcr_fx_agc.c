@@ -52,6 +52,52 @@ int lcr_fx_agc_step(int gain, int64_t power, uint32_t agc_target, int mu, int *e
     return (int)lcr_fx_sat(gain + lcr_fx_asr(64 * e, mu), 16);
 }
 
+/* fade detector on the pre-gain log power of one slot */
+void lcr_fx_fade_step(lcr_fx_agc_t *agc, const lcr_fx_agc_t *cur, int valid, int power_log2,
+                     uint32_t fade_cfg, uint32_t exit_cfg, int take)
+{
+    int64_t depth = lcr_fx_field(fade_cfg, 0, 8);
+    int64_t hyst = lcr_fx_field(fade_cfg, 8, 8);
+    int avg_sh = (int)lcr_fx_field(fade_cfg, 16, 4);
+    int ref_sh = (int)lcr_fx_field(fade_cfg, 20, 4);
+    uint32_t exit_n = lcr_fx_field(exit_cfg, 0, 16);
+    int64_t fa = cur->fade_avg;
+
+    agc->fade_start = 0;
+    agc->fade_end = 0;
+
+    if (valid) {
+        fa = lcr_fx_wrap(fa + lcr_fx_asr(16 * (int64_t)power_log2 - fa, avg_sh), LCR_FX_FADE_W);
+        agc->fade_avg = fa;
+
+        /* compares use the new FA against REF and the valid flag from before the edge */
+        if (cur->ref_valid && !cur->fade) {
+            if (fa < cur->fade_ref - 16 * depth) {
+                agc->fade = 1;
+                agc->fade_start = 1;
+                agc->exit_count = 0;
+            }
+        } else if (cur->ref_valid) {
+            uint32_t n = 0;
+            if (fa > cur->fade_ref - 16 * (depth - hyst))
+                n = cur->exit_count < 0xFFFFu ? cur->exit_count + 1u : cur->exit_count;
+            agc->exit_count = n;
+            if (n >= exit_n) {
+                agc->fade = 0;
+                agc->fade_end = 1;
+                agc->exit_count = 0;
+            }
+        }
+        if (!cur->fade)
+            agc->fade_ref = lcr_fx_wrap(cur->fade_ref + lcr_fx_asr(fa - cur->fade_ref, ref_sh),
+                                        LCR_FX_FADE_W);
+    }
+    if (take) {
+        agc->fade_ref = fa;
+        agc->ref_valid = 1;
+    }
+}
+
 void lcr_fx_agc_reset(lcr_fx_agc_t *agc)
 {
     memset(agc, 0, sizeof(*agc));
@@ -86,17 +132,20 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         agc->power += cur->lane_power[k];
     }
 
-    /* edge 4: gain loop and settled detector */
+    /* edge 4: gain loop, settled and fade detectors */
     {
         const uint32_t *cfg = cur->s3.cfg.reg;
         uint32_t loop = cfg[LCR_FX_CFG_AGC_LOOP];
         int state = fx->cur.pll.state;
+        int restart = fx->cur.pll.agc_restart;
         int mu = (int)lcr_fx_field(loop, state == LCR_FX_ST_TRACK ? 4 : 0, 4);
         uint32_t tol = lcr_fx_field(loop, 8, 8);
         uint32_t settle_n = lcr_fx_field(loop, 16, 16);
         uint32_t count = cur->settle_count;
+        int valid = cur->s3.valid;
+        int take;
 
-        if (cur->s3.valid) {
+        if (valid && state != LCR_FX_ST_HOLDOVER) {
             int e;
             agc->gain = lcr_fx_agc_step(cur->gain, cur->power, cfg[LCR_FX_CFG_AGC_TARGET], mu, &e);
             if ((e < 0 ? -e : e) <= (int)tol)
@@ -104,9 +153,20 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
             else
                 count = 0;
         }
-        if (state == LCR_FX_ST_IDLE)
+        if (state == LCR_FX_ST_IDLE || restart)
             count = 0;
         agc->settle_count = count;
         agc->settled = count >= settle_n;
+
+        take = (agc->settled && !cur->settled) || fx->cur.dec.lock_gained;
+        lcr_fx_fade_step(agc, cur, valid, valid ? lcr_fx_agc_log2(cur->power) : 0,
+                         cfg[LCR_FX_CFG_FADE], cfg[LCR_FX_CFG_FADE_EXIT], take);
+        if (state == LCR_FX_ST_IDLE || restart) {
+            agc->ref_valid = 0;
+            agc->fade = 0;
+            agc->exit_count = 0;
+            agc->fade_start = 0;
+            agc->fade_end = 0;
+        }
     }
 }

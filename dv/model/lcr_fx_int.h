@@ -21,30 +21,45 @@ extern "C" {
 #define LCR_FX_REG_INT_ENABLE 0x014u
 #define LCR_FX_REG_LOOP_CFG 0x020u
 #define LCR_FX_REG_DECIDE_CFG 0x050u
+#define LCR_FX_REG_FREQ_CLAMP 0x068u
+#define LCR_FX_REG_DQ_START_LO 0x080u
+#define LCR_FX_REG_DQ_START_HI 0x084u
+#define LCR_FX_REG_DQ_FREQ 0x088u
+#define LCR_FX_REG_DQ_RATE 0x08Cu
 #define LCR_FX_REG_CNT_MISSING 0x0C0u
 #define LCR_FX_REG_CNT_LOCK_LOSS 0x0D0u
+#define LCR_FX_REG_CNT_FADE 0x0D4u
+#define LCR_FX_REG_CNT_LATE 0x0D8u
 #define LCR_FX_REG_BLK_LO 0x0E0u
 #define LCR_FX_REG_BLK_HI 0x0E4u
 #define LCR_FX_REG_PPS_LO 0x0E8u
 #define LCR_FX_REG_PPS_HI 0x0ECu
 #define LCR_FX_REG_OBS_FREQ 0x100u
 #define LCR_FX_REG_OBS_NU 0x104u
+#define LCR_FX_REG_OBS_FFLL 0x108u
+#define LCR_FX_REG_OBS_FEPH 0x10Cu
 #define LCR_FX_REG_OBS_GAIN 0x110u
 #define LCR_FX_REG_OBS_PHASE 0x114u
 
 #define LCR_FX_CMD_COMMIT 0x01u
 #define LCR_FX_CMD_REACQUIRE 0x02u
+#define LCR_FX_CMD_DQ_PUSH 0x04u
+#define LCR_FX_CMD_DQ_FLUSH 0x08u
 #define LCR_FX_CMD_OVF_CLEAR 0x10u
+#define LCR_FX_CMD_ERR_CLEAR 0x20u
 #define LCR_FX_CMD_CNT_CLEAR 0x40u
 
 #define LCR_FX_INT_LOCK_GAINED 0
 #define LCR_FX_INT_LOCK_LOST 1
+#define LCR_FX_INT_FADE_START 2
+#define LCR_FX_INT_FADE_END 3
 #define LCR_FX_INT_MISSING 4
 #define LCR_FX_INT_OVERFLOW 5
+#define LCR_FX_INT_DQ_EVENT 6
 #define LCR_FX_INT_PPS 7
 #define LCR_FX_INT_COMMIT_DONE 8
 #define LCR_FX_INT_SLIP 9
-#define LCR_FX_INT_MASK 0x3B3u
+#define LCR_FX_INT_MASK 0x3FFu
 
 #define LCR_FX_TU_LOCKED 0
 #define LCR_FX_TU_HOLDOVER 1
@@ -58,12 +73,22 @@ extern "C" {
 #define LCR_FX_COMMIT_CLOCKS 8
 #define LCR_FX_DELTA_HISTORY 5
 
+#define LCR_FX_DQ_DEPTH 8
+#define LCR_FX_EPH_FRAC 20
+#define LCR_FX_FADE_W 18
+#define LCR_FX_FLL_ACC_W 40
+#define LCR_FX_FLL_STEPS 16
+#define LCR_FX_FLL_SOLVE_CLOCKS 20
+#define LCR_FX_FLL_GUARD_CLOCKS 6
+
 enum {
     LCR_FX_CNT_MISSING = 0,
     LCR_FX_CNT_DROPPED,
     LCR_FX_CNT_SLIP_POS,
     LCR_FX_CNT_SLIP_NEG,
     LCR_FX_CNT_LOCK_LOSS,
+    LCR_FX_CNT_FADE,
+    LCR_FX_CNT_LATE,
     LCR_FX_COUNTERS
 };
 
@@ -82,6 +107,12 @@ enum {
     LCR_FX_CFG_AGC_LOOP,
     LCR_FX_CFG_LOCK,
     LCR_FX_CFG_DECIDE,
+    LCR_FX_CFG_FADE,
+    LCR_FX_CFG_FADE_EXIT,
+    LCR_FX_CFG_HOLD,
+    LCR_FX_CFG_FLL,
+    LCR_FX_CFG_FLL_THRESH,
+    LCR_FX_CFG_FREQ_CLAMP,
     LCR_FX_CFG_COUNT
 };
 
@@ -143,7 +174,66 @@ typedef struct {
     int64_t power;
     uint32_t settle_count;
     int settled;
+    int64_t fade_avg;                   /* FA, 2^-10 log2 units */
+    int64_t fade_ref;                   /* REF */
+    int ref_valid;
+    int fade;
+    uint32_t exit_count;
+    int fade_start;
+    int fade_end;
 } lcr_fx_agc_t;
+
+typedef struct {
+    uint64_t start;
+    uint32_t freq;
+    int32_t rate;
+} lcr_fx_segment_t;
+
+typedef struct {
+    uint64_t acc;                       /* 52 bits, LSB 2^-52 */
+    int32_t rate;
+    lcr_fx_segment_t queue[LCR_FX_DQ_DEPTH];
+    int count;
+    int applied;
+    int late;
+} lcr_fx_doppler_t;
+
+/* FLL window phases */
+enum {
+    LCR_FX_FLL_ACCUMULATE = 0,
+    LCR_FX_FLL_SOLVE,                   /* window closed, update and guard edges pending */
+    LCR_FX_FLL_STOPPED                  /* hand-off requested */
+};
+
+typedef struct {
+    lcr_fx_tag_t s6;
+    int pair_re[LCR_FX_MAX_LANES];      /* u' of each lane */
+    int pair_im[LCR_FX_MAX_LANES];
+    int last_re;                        /* reduced lane N-1 of the slot one clock earlier */
+    int last_im;
+    int last_valid;
+    lcr_fx_tag_t s7;
+    int64_t block_zr;
+    int64_t block_zi;
+    int64_t block_zm;
+    int64_t zr;
+    int64_t zi;
+    int64_t zm;
+    uint32_t slots;                     /* valid slots in the open window */
+    int first;                          /* the open window is the first after entry */
+    int phase;
+    int solve_first;                    /* the closed window was the first */
+    int64_t solve_zr;
+    int64_t solve_zi;
+    int64_t solve_zm;
+    int since_full;                     /* edges since the window closed */
+    int handoff_count;
+    int32_t f_fll;
+    int handoff_req;
+    int32_t handoff_step;
+    int32_t estimate;
+    int update;
+} lcr_fx_fll_t;
 
 typedef struct {
     uint32_t phase;
@@ -174,6 +264,13 @@ typedef struct {
     uint32_t timeout_count;
     uint32_t unlock_count;
     int lock_gained;
+    int remembered;                     /* state before HOLDOVER */
+    int deferred;                       /* reacquire cause seen in HOLDOVER */
+    uint32_t hold_count;
+    uint32_t grace_left;
+    int stale;
+    int agc_restart;
+    int fll_restart;
 } lcr_fx_pll_t;
 
 typedef struct {
@@ -224,6 +321,13 @@ typedef struct {
     int reacquire;
     int ovf_clear;
     int pready;
+    uint32_t dq_start_lo;
+    uint32_t dq_start_hi;
+    uint32_t dq_freq;
+    uint32_t dq_rate;
+    int dq_push;
+    int dq_flush;
+    int dq_error;
 } lcr_fx_csr_t;
 
 typedef struct {
@@ -231,7 +335,9 @@ typedef struct {
     int sync1;
     lcr_fx_ingress_t ing;
     lcr_fx_agc_t agc;
+    lcr_fx_doppler_t dop;
     lcr_fx_nco_rot_t nco;
+    lcr_fx_fll_t fll;
     lcr_fx_pll_t pll;
     lcr_fx_decide_t dec;
     lcr_fx_csr_t csr;
@@ -247,6 +353,7 @@ typedef struct {
     uint32_t wmask;     /* pstrb expanded to bits */
     int pready;
     int pslverr;
+    int refused;        /* DQ_PUSH to a full queue */
     uint32_t rdata;
 } lcr_fx_apb_t;
 
@@ -290,10 +397,12 @@ extern int lcr_fx_log2_frac[64];
 extern int lcr_fx_sin_q[256];
 extern int lcr_fx_cos_q[256];
 extern int lcr_fx_tanh[64];
+extern int32_t lcr_fx_fll_atan[LCR_FX_FLL_STEPS];
 void lcr_fx_tables_init(void);
 void lcr_fx_agc_tables_init(void);
 void lcr_fx_nco_rot_tables_init(void);
 void lcr_fx_pll_tables_init(void);
+void lcr_fx_fll_tables_init(void);
 
 /* unit arithmetic, exposed for the self-test */
 int lcr_fx_agc_apply(int x, int gain);
@@ -308,6 +417,19 @@ int64_t lcr_fx_pll_shat(int64_t sens_sum, int comp_m);
 int64_t lcr_fx_pll_dsum(const int32_t *delta, const int64_t *nu_step, int lanes);
 void lcr_fx_pll_filter(int64_t error_sum, int64_t sens_hat, int64_t dsum, uint32_t kp,
                        uint32_t ki, int32_t *delta, int64_t *nu_step);
+int64_t lcr_fx_pll_nu_step(int64_t nu, int64_t nu_step, int32_t f_fll, uint32_t clamp);
+int64_t lcr_fx_pll_handoff_nu(int64_t nu, int32_t f_fll, int32_t step, uint32_t clamp);
+int lcr_fx_pll_handoff_ack(const lcr_fx_state_t *st);
+void lcr_fx_fade_step(lcr_fx_agc_t *agc, const lcr_fx_agc_t *cur, int valid, int power_log2,
+                     uint32_t fade_cfg, uint32_t exit_cfg, int take);
+int lcr_fx_fll_reduce(int x);
+void lcr_fx_fll_pair(int re, int im, int prev_re, int prev_im, int *pair_re, int *pair_im);
+int32_t lcr_fx_fll_cordic(int64_t zr, int64_t zi);
+int32_t lcr_fx_fll_estimate(int64_t zr, int64_t zi);
+int lcr_fx_fll_gate(int64_t zr, int64_t zi, int64_t zm, uint32_t gate);
+int32_t lcr_fx_fll_clamp(int64_t f_fll, int64_t nu, uint32_t clamp);
+uint32_t lcr_fx_fll_window_slots(int win, int lanes);
+uint32_t lcr_fx_doppler_f_eph(const lcr_fx_doppler_t *dop);
 
 /* unit steps: read cur, write the unit's own part of next */
 void lcr_fx_ingress_reset(lcr_fx_ingress_t *ing);
@@ -316,6 +438,10 @@ void lcr_fx_agc_reset(lcr_fx_agc_t *agc);
 void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next);
 void lcr_fx_nco_rot_reset(lcr_fx_nco_rot_t *nco);
 void lcr_fx_nco_rot_clock(const lcr_fx_t *fx, lcr_fx_state_t *next);
+void lcr_fx_doppler_reset(lcr_fx_doppler_t *dop);
+void lcr_fx_doppler_clock(const lcr_fx_t *fx, lcr_fx_state_t *next);
+void lcr_fx_fll_reset(lcr_fx_fll_t *fll);
+void lcr_fx_fll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next);
 void lcr_fx_pll_reset(lcr_fx_pll_t *pll);
 void lcr_fx_pll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next);
 void lcr_fx_decide_reset(lcr_fx_decide_t *dec);

@@ -74,7 +74,7 @@ void lcr_fx_nco_rot_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
     /* edge 3: lane phases, every slot */
     {
         uint32_t nu_high = (uint32_t)((uint64_t)fx->cur.pll.nu >> 16);
-        uint32_t freq = nu_high;
+        uint32_t freq = lcr_fx_doppler_f_eph(&fx->cur.dop) + (uint32_t)fx->cur.fll.f_fll + nu_high;
         uint32_t theta = cur->phase + (uint32_t)lanes * cur->freq + (uint32_t)fx->cur.pll.delta[0];
 
         nco->phase = theta;

@@ -75,31 +75,78 @@ static uint32_t count_up(uint32_t count)
     return count < 0xFFFFFFFFu ? count + 1u : count;
 }
 
+/* integrator step, checked against the clamp with the registers before the step */
+int64_t lcr_fx_pll_nu_step(int64_t nu, int64_t nu_step, int32_t f_fll, uint32_t clamp)
+{
+    int64_t total = lcr_fx_asr(nu, 16) + f_fll;
+
+    if (total > (int64_t)clamp)
+        return lcr_fx_wrap(((int64_t)clamp - f_fll) * 65536, 48);
+    if (total < -(int64_t)clamp)
+        return lcr_fx_wrap((-(int64_t)clamp - f_fll) * 65536, 48);
+    return lcr_fx_wrap(nu + nu_step, 48);
+}
+
+/* f_fll and the carried step move into nu, and f_fll is cleared on the same edge */
+int64_t lcr_fx_pll_handoff_nu(int64_t nu, int32_t f_fll, int32_t step, uint32_t clamp)
+{
+    (void)clamp;
+    return lcr_fx_wrap(nu + ((int64_t)f_fll + step) * 65536, 48);
+}
+
+/* the one combinational signal between units */
+int lcr_fx_pll_handoff_ack(const lcr_fx_state_t *st)
+{
+    const lcr_fx_pll_t *pll = &st->pll;
+
+    if (!st->csr.enable || pll->state != LCR_FX_ST_FLL || !st->fll.handoff_req)
+        return 0;
+    /* a request still standing at the restart edge belongs to the old frequency */
+    if (pll->fll_restart)
+        return 0;
+    if (st->csr.reacquire || (pll->s7.valid && pll->s7.gap))
+        return 0;
+    return !st->agc.fade;
+}
+
+enum { ENTER_NONE, ENTER_FLL, ENTER_ACQ };
+
 static void pll_sequencer(const lcr_fx_t *fx, lcr_fx_pll_t *pll)
 {
     const lcr_fx_pll_t *cur = &fx->cur.pll;
     const uint32_t *cfg = cur->s7.cfg.reg;
     int state = cur->state;
     int next_state = state;
-    int enter_acq = 0;
+    int enter = ENTER_NONE;
     int valid = cur->s7.valid;
+    int gap_cause = valid && cur->s7.gap;
     int locked = fx->cur.dec.locked && !cur->lock_clear;
+    int settled = fx->cur.agc.settled && !cur->agc_restart;
+    int fade = fx->cur.agc.fade;
+    int fll_disabled = (int)lcr_fx_field(cfg[LCR_FX_CFG_LOOP], 1, 1);
+    int reacquire_state = fll_disabled ? LCR_FX_ST_PLL_ACQ : LCR_FX_ST_FLL;
+
+    pll->agc_restart = 0;
 
     if (!fx->cur.csr.enable) {
         next_state = LCR_FX_ST_IDLE;
     } else if (state == LCR_FX_ST_PLL_ACQ || state == LCR_FX_ST_TRACK) {
-        int cause = fx->cur.csr.reacquire || (valid && cur->s7.gap);
+        int cause = fx->cur.csr.reacquire || gap_cause;
         uint32_t timeout = lcr_fx_field(cfg[LCR_FX_CFG_ACQ_TIMEOUT], 0, 24);
         uint32_t unlock_n = lcr_fx_field(cfg[LCR_FX_CFG_UNLOCK_N], 0, 16);
         uint32_t dwell = lcr_fx_field(cfg[LCR_FX_CFG_GEAR_DWELL], 0, 16);
 
         if (valid) {
+            int grace = cur->grace_left > 0;
+
+            if (grace)
+                pll->grace_left = cur->grace_left - 1u;
             if (locked) {
                 pll->lock_gained = 1;
                 pll->unlock_count = 0;
             } else if (cur->lock_gained) {
-                pll->unlock_count = count_up(cur->unlock_count);
-                if (pll->unlock_count >= unlock_n)
+                pll->unlock_count = grace ? 0 : count_up(cur->unlock_count);
+                if (!grace && pll->unlock_count >= unlock_n)
                     cause = 1;
             } else if (state == LCR_FX_ST_PLL_ACQ) {
                 pll->timeout_count = count_up(cur->timeout_count);
@@ -110,31 +157,80 @@ static void pll_sequencer(const lcr_fx_t *fx, lcr_fx_pll_t *pll)
                 pll->dwell_count = locked ? count_up(cur->dwell_count) : 0;
         }
 
-        /* FLL absent: every reacquire cause restarts PLL_ACQ */
         if (cause) {
-            next_state = LCR_FX_ST_PLL_ACQ;
-            enter_acq = 1;
+            next_state = reacquire_state;
+            enter = fll_disabled ? ENTER_ACQ : ENTER_FLL;
+        } else if (fade) {
+            next_state = LCR_FX_ST_HOLDOVER;
         } else if (state == LCR_FX_ST_PLL_ACQ && valid && locked && pll->dwell_count >= dwell) {
             next_state = LCR_FX_ST_TRACK;
+        }
+    } else if (state == LCR_FX_ST_FLL) {
+        if (fx->cur.csr.reacquire || gap_cause) {
+            next_state = reacquire_state;
+            enter = fll_disabled ? ENTER_ACQ : ENTER_FLL;
+        } else if (fade) {
+            next_state = LCR_FX_ST_HOLDOVER;
+        } else if (lcr_fx_pll_handoff_ack(&fx->cur)) {
+            next_state = LCR_FX_ST_PLL_ACQ;
+            enter = ENTER_ACQ;
+        }
+    } else if (state == LCR_FX_ST_HOLDOVER) {
+        uint32_t limit = lcr_fx_field(cfg[LCR_FX_CFG_HOLD], 0, 24);
+
+        pll->hold_count = count_up(cur->hold_count);
+        if (pll->hold_count >= limit) {
+            next_state = LCR_FX_ST_AGC;
+            pll->stale = 1;
+            pll->agc_restart = 1;
+        } else {
+            /* a reacquire cause waits for the return, which then counts as an entry */
+            if (fx->cur.csr.reacquire || gap_cause) {
+                pll->remembered = reacquire_state;
+                pll->deferred = 1;
+            }
+            if (!fade) {
+                next_state = pll->remembered;
+                pll->grace_left = lcr_fx_field(cfg[LCR_FX_CFG_FADE_EXIT], 16, 16);
+                if (pll->deferred)
+                    enter = next_state == LCR_FX_ST_FLL ? ENTER_FLL : ENTER_ACQ;
+                pll->deferred = 0;
+            }
         }
     } else if (state == LCR_FX_ST_IDLE) {
         if (fx->cur.ing.running)
             next_state = LCR_FX_ST_AGC;
     } else if (state == LCR_FX_ST_AGC) {
-        if (fx->cur.agc.settled) {
-            next_state = LCR_FX_ST_PLL_ACQ;
-            enter_acq = 1;
+        if (settled) {
+            next_state = reacquire_state;
+            enter = fll_disabled ? ENTER_ACQ : ENTER_FLL;
         }
     }
 
-    if (enter_acq) {
+    if (next_state == LCR_FX_ST_HOLDOVER && state != LCR_FX_ST_HOLDOVER) {
+        pll->remembered = state;
+        pll->deferred = 0;
+        pll->hold_count = 0;
+    }
+    if (enter != ENTER_NONE) {
         pll->dwell_count = 0;
         pll->timeout_count = 0;
         pll->unlock_count = 0;
         pll->lock_gained = 0;
+        pll->grace_left = 0;
+    }
+    if (next_state == LCR_FX_ST_IDLE) {
+        pll->stale = 0;
+        pll->deferred = 0;
+        pll->hold_count = 0;
+        pll->grace_left = 0;
+    } else if (locked && state != LCR_FX_ST_HOLDOVER) {
+        pll->stale = 0;
     }
     pll->state = next_state;
-    pll->lock_clear = next_state == LCR_FX_ST_IDLE || next_state == LCR_FX_ST_AGC || enter_acq;
+    pll->fll_restart = enter == ENTER_FLL;
+    pll->lock_clear = next_state == LCR_FX_ST_IDLE || next_state == LCR_FX_ST_AGC ||
+                      next_state == LCR_FX_ST_FLL || enter == ENTER_ACQ;
 }
 
 void lcr_fx_pll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
@@ -194,8 +290,12 @@ void lcr_fx_pll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
 
         if (!fx->cur.csr.enable || cur->state == LCR_FX_ST_IDLE)
             pll->nu = 0;
-        else
-            pll->nu = lcr_fx_wrap(cur->nu + nu_step, 48);
+        else if (lcr_fx_pll_handoff_ack(&fx->cur))
+            pll->nu = lcr_fx_pll_handoff_nu(cur->nu, fx->cur.fll.f_fll, fx->cur.fll.handoff_step,
+                                            cfg[LCR_FX_CFG_FREQ_CLAMP]);
+        else if (cur->s7.valid && in_loop)
+            pll->nu = lcr_fx_pll_nu_step(cur->nu, nu_step, fx->cur.fll.f_fll,
+                                         cfg[LCR_FX_CFG_FREQ_CLAMP]);
     }
 
     pll_sequencer(fx, pll);

@@ -1,4 +1,5 @@
 /* Self-test of the fixed-point model against hand-worked values */
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -265,7 +266,7 @@ static void test_apb(void)
     apb(0, LCR_FX_REG_ID, 0, &value, &err);
     check("ID", value, LCR_FX_ID_VALUE);
     check("ID pslverr", err, 0);
-    apb(0, 0x054, 0, &value, &err);
+    apb(0, 0x070, 0, &value, &err);
     check("reserved read pslverr", err, 1);
     apb(1, LCR_FX_REG_ID, 0, NULL, &err);
     check("RO write pslverr", err, 1);
@@ -577,7 +578,10 @@ static void test_slip(void)
     apb(1, 0x028, 0, NULL, NULL);
     apb(1, 0x040, 0xFFFFu, NULL, NULL);
     apb(1, 0x038, 0xFFFFu, NULL, NULL);
+    apb(1, LCR_FX_REG_LOOP_CFG, 0x2, NULL, NULL);
     apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
+    for (int n = 0; n < 10; n++)
+        cycle();
     apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
     set_beat(40);
     for (int n = 0; n < 40; n++)
@@ -612,12 +616,14 @@ static void test_slip(void)
     check("CNT_SLIP_NEG", reg_read(0x0CC), 0);
 }
 
-/* gap, REACQUIRE and ENABLE clear in PLL_ACQ */
+/* gap, REACQUIRE and ENABLE clear in PLL_ACQ, FLL disabled */
 static void test_sequencer(void)
 {
     int n;
 
     start();
+    apb(1, LCR_FX_REG_LOOP_CFG, 0x2, NULL, NULL);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
     apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
     set_beat(40);
     for (n = 0; n < 400 && fx->cur.pll.state != LCR_FX_ST_PLL_ACQ; n++)
@@ -659,6 +665,568 @@ static void test_sequencer(void)
     check("clear high in IDLE", fx->cur.pll.lock_clear, 1);
 }
 
+/* ATAN table, one vector traced step by step and a few against atan2 */
+static void test_cordic(void)
+{
+    static const long long vectors[][2] = {
+        {1000000, 0}, {0, 1000000}, {-700000, 300000}, {-700000, -300000},
+        {123456789, -987654321}, {-600000, 0}, {524288, 524288}, {-3, 1LL << 30},
+    };
+    const double pi = 3.14159265358979323846;
+
+    check("ATAN[0]", lcr_fx_fll_atan[0], 2097152);
+    check("ATAN[1]", lcr_fx_fll_atan[1], 1238021);
+    check("ATAN[2]", lcr_fx_fll_atan[2], 654136);
+    check("ATAN[3]", lcr_fx_fll_atan[3], 332050);
+    check("ATAN[15]", lcr_fx_fll_atan[15], 81);
+
+    /* (3, 4): no shift, signs + + - - then y stays 0, so every later step adds */
+    check("CORDIC (3, 4)", lcr_fx_fll_cordic(3, 4),
+          2097152 + 1238021 - 654136 - 332050 + 166669 + 83416 + 41718 + 20860 + 10430 +
+          5215 + 2608 + 1304 + 652 + 326 + 163 + 81);
+
+    /* shift 4, then the half-cycle turn from the third quadrant */
+    check("CORDIC (-3, -4) 2^21", lcr_fx_fll_cordic(-6291456, -8388608), -5912613);
+    check("estimate (-3, -4) 2^21", lcr_fx_fll_estimate(-6291456, -8388608), -5912613LL * 128);
+
+    for (unsigned v = 0; v < sizeof(vectors) / sizeof(vectors[0]); v++) {
+        double exact = atan2((double)vectors[v][1], (double)vectors[v][0]) / (2.0 * pi) * 16777216.0;
+        int32_t a = lcr_fx_fll_cordic(vectors[v][0], vectors[v][1]);
+        char name[64];
+        snprintf(name, sizeof(name), "CORDIC vector %u within 128", v);
+        check(name, fabs(a - exact) <= 128.0, 1);
+    }
+
+    check("gate passes at 1/4", lcr_fx_fll_gate(-100, 28, 512, 64), 1);
+    check("gate fails below 1/4", lcr_fx_fll_gate(-100, 27, 512, 64), 0);
+    check("reduce rounds", lcr_fx_fll_reduce(-24), -1);
+    check("reduce saturates", lcr_fx_fll_reduce(511), 31);
+    {
+        int re, im;
+        /* (4 + 3j)(2 - 1j) = 11 + 2j, kept whole */
+        lcr_fx_fll_pair(4, 3, 2, 1, &re, &im);
+        check("pair Re", re, 11);
+        check("pair Im", im, 2);
+    }
+    check("window 2^12 over 32 lanes", lcr_fx_fll_window_slots(12, 32), 128);
+    check("window 2^14 over 32 lanes", lcr_fx_fll_window_slots(14, 32), 512);
+}
+
+/* f_fll limits, the integrator rule with the registers before the step, and hand-off */
+static void test_clamp(void)
+{
+    const uint32_t clamp = 559240533u;
+    const int64_t k = 65536;
+
+    check("f_fll below the limit", lcr_fx_fll_clamp(500000000, 0, clamp), 500000000);
+    check("f_fll to the limit", lcr_fx_fll_clamp(600000000, 0, clamp), 559240533);
+    check("f_fll limit less nu", lcr_fx_fll_clamp(500000000, 100000000 * k + 7, clamp), 459240533);
+    check("f_fll lower limit", lcr_fx_fll_clamp(-700000000, -100000000 * k, clamp), -459240533);
+
+    check("nu step inside", lcr_fx_pll_nu_step(1000 * k, 12345, 2000, clamp), 1000 * k + 12345);
+    check("nu step passes once", lcr_fx_pll_nu_step(559238000LL * k, 10000 * k, 2000, clamp),
+          559248000LL * k);
+    check("nu above set to the limit", lcr_fx_pll_nu_step(559240000LL * k, 5, 1000, clamp),
+          (559240533LL - 1000) * k);
+    check("nu below set to the limit", lcr_fx_pll_nu_step(-559240000LL * k, -5, -1000, clamp),
+          (-559240533LL + 1000) * k);
+
+    check("hand-off nu", lcr_fx_pll_handoff_nu(10 * k + 5, 1000, -24, clamp), 986 * k + 5);
+    /* the hand-off itself is not clamped */
+    check("hand-off nu unclamped", lcr_fx_pll_handoff_nu(0, 300000000, 300000000, clamp),
+          600000000LL * k);
+    check("hand-off nu unclamped low", lcr_fx_pll_handoff_nu(-k, -300000000, -300000000, clamp),
+          -600000001LL * k);
+}
+
+static void stage_segment(uint64_t start, uint32_t freq, int32_t rate)
+{
+    apb(1, LCR_FX_REG_DQ_START_LO, (uint32_t)start, NULL, NULL);
+    apb(1, LCR_FX_REG_DQ_START_HI, (uint32_t)(start >> 32), NULL, NULL);
+    apb(1, LCR_FX_REG_DQ_FREQ, freq, NULL, NULL);
+    apb(1, LCR_FX_REG_DQ_RATE, (uint32_t)rate, NULL, NULL);
+}
+
+static int push_segment(uint64_t start, uint32_t freq, int32_t rate, uint32_t extra)
+{
+    int err;
+
+    stage_segment(start, freq, rate);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_DQ_PUSH | extra, NULL, &err);
+    cycle();
+    return err;
+}
+
+static void run_to_block(uint64_t blk)
+{
+    while (fx->cur.ing.blkcnt < blk)
+        cycle();
+}
+
+static void test_doppler(void)
+{
+    uint64_t start_blk;
+    uint32_t status;
+    int err;
+
+    start();
+    status = reg_read(LCR_FX_REG_STATUS);
+    check("queue empty after reset", (status >> 13) & 1u, 1);
+    check("f_eph 0 after reset", reg_read(LCR_FX_REG_OBS_FEPH), 0);
+
+    /* on time: block S is the first rotated with F, then +3 LSB a block */
+    start_blk = fx->cur.ing.blkcnt + 80;
+    push_segment(start_blk, 0x01000000u, 3 << 20, 0);
+    check("one segment queued", (reg_read(LCR_FX_REG_STATUS) >> 14) & 15u, 1);
+    check("staged start reads back", reg_read(LCR_FX_REG_DQ_START_LO), (uint32_t)start_blk);
+    run_to_block(start_blk - 2);
+    while (obs.ing_s1.blk != start_blk)
+        cycle();
+    check("f_eph before S", obs.dop_f_eph, 0);
+    cycle();
+    check("f_eph at S", obs.dop_f_eph, 0x01000000);
+    check("applied pulse", obs.dop_applied, 1);
+    check("not late", obs.dop_late, 0);
+    check("NCO before S", obs.nco_freq, 0);
+    cycle();
+    check("f_eph at S+1", obs.dop_f_eph, 0x01000003);
+    check("applied is one clock", obs.dop_applied, 0);
+    check("NCO rotates block S with F", obs.nco_freq, 0x01000000);
+    check("queue empty again", obs.dop_empty, 1);
+
+    /* late: applied from F at the first edge after it enters, ramp down 1 LSB a block */
+    push_segment(fx->cur.ing.blkcnt - 5, 0x02000000u, -(1 << 20), 0);
+    check("late segment entered", fx->cur.dop.count, 1);
+    cycle();
+    check("late segment applied", fx->cur.dop.count, 0);
+    check("late f_eph", lcr_fx_doppler_f_eph(&fx->cur.dop), 0x02000000);
+    check("late pulse", fx->cur.dop.late, 1);
+    cycle();
+    check("late ramp", obs.dop_f_eph, 0x02000000);
+    cycle();
+    check("late ramp down", obs.dop_f_eph, 0x01FFFFFF);
+    check("CNT_LATE", reg_read(LCR_FX_REG_CNT_LATE), 1);
+    check("DQ_EVENT from late", (reg_read(LCR_FX_REG_INT_STATUS) >> LCR_FX_INT_DQ_EVENT) & 1u, 1);
+    apb(1, LCR_FX_REG_INT_STATUS, 1u << LCR_FX_INT_DQ_EVENT, NULL, NULL);
+
+    /* flush in the block where the head applies: the head activates, the rest goes */
+    start_blk = fx->cur.ing.blkcnt + 100;
+    push_segment(start_blk, 0x10000000u, 0, 0);
+    push_segment(start_blk + 10, 0x20000000u, 0, 0);
+    check("two queued", fx->cur.dop.count, 2);
+    run_to_block(start_blk - 1);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_DQ_FLUSH, NULL, NULL);
+    check("flush pulse meets the head", fx->cur.csr.dq_flush && fx->cur.ing.s1.blk == start_blk, 1);
+    cycle();
+    check("head applied under flush", fx->cur.dop.applied, 1);
+    check("flushed", fx->cur.dop.count, 0);
+    check("head frequency", lcr_fx_doppler_f_eph(&fx->cur.dop), 0x10000000);
+    run_to_block(start_blk + 20);
+    check("second segment never applied", lcr_fx_doppler_f_eph(&fx->cur.dop), 0x10000000);
+
+    /* flush and push in one write leave only the new segment */
+    push_segment(start_blk + 1000, 0x1000u, 0, 0);
+    push_segment(start_blk + 1001, 0x2000u, 0, 0);
+    push_segment(start_blk + 1002, 0x3000u, 0, LCR_FX_CMD_DQ_FLUSH);
+    check("flush then push", fx->cur.dop.count, 1);
+    check("pushed after the flush", fx->cur.dop.queue[0].freq, 0x3000);
+
+    /* a push to a full queue is refused and the COMMIT beside it does nothing */
+    for (int n = 1; n < 8; n++)
+        push_segment(start_blk + 1002 + (uint64_t)n, 0x3000u + (uint32_t)n, 0, 0);
+    status = reg_read(LCR_FX_REG_STATUS);
+    check("queue full", (status >> 12) & 1u, 1);
+    check("count 8", (status >> 14) & 15u, 8);
+    err = push_segment(start_blk + 2000, 0x9000u, 0, LCR_FX_CMD_COMMIT);
+    check("push to full pslverr", err, 1);
+    check("refused commit not started", fx->cur.csr.busy_count, 0);
+    status = reg_read(LCR_FX_REG_STATUS);
+    check("still 8", (status >> 14) & 15u, 8);
+    check("DQ_ERROR", (status >> 18) & 1u, 1);
+    check("DQ_EVENT from refusal", (reg_read(LCR_FX_REG_INT_STATUS) >> LCR_FX_INT_DQ_EVENT) & 1u, 1);
+    check("tail unchanged", fx->cur.dop.queue[7].freq, 0x3007);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_ERR_CLEAR, NULL, &err);
+    check("ERR_CLEAR accepted", err, 0);
+    check("DQ_ERROR cleared", (reg_read(LCR_FX_REG_STATUS) >> 18) & 1u, 0);
+    check("flush and push to a full queue accepted",
+          push_segment(start_blk + 3000, 0x4000u, 0, LCR_FX_CMD_DQ_FLUSH), 0);
+    check("one left after flush and push", fx->cur.dop.count, 1);
+}
+
+/* a tone at freq cycles per symbol, on I (quadrature 0) or on Q (quadrature 1) */
+static double tone_phase;
+
+static void set_tone(int amplitude, double freq, int quadrature)
+{
+    const double pi = 3.14159265358979323846;
+
+    in.s_axis_tvalid = 1;
+    for (int k = 0; k < 32; k++) {
+        double phi = 2.0 * pi * (tone_phase + freq * k) + (quadrature ? pi / 2 : 0.0);
+        in.in_i[k] = (int8_t)lround(amplitude * cos(phi));
+        in.in_q[k] = (int8_t)lround(amplitude * sin(phi));
+    }
+    tone_phase = fmod(tone_phase + 32.0 * freq, 1.0);
+}
+
+static void tone_cycle(int amplitude, double freq)
+{
+    set_tone(amplitude, freq, 0);
+    cycle();
+}
+
+/* first window 128 slots from the restart, update 20 edges on, next window 6 edges later */
+static int rot_i[1200][32];
+static int rot_q[1200][32];
+static int rot_valid[1200];
+
+static int reduce_by_hand(int x)
+{
+    int r = (int)lcr_fx_asr(x + 8, 4);
+    return r > 31 ? 31 : (r < -32 ? -32 : r);
+}
+
+static void test_fll_windows(void)
+{
+    const double freq = 1.0 / 256.0;
+    int restart_at = -1, update1 = -1, update2 = -1;
+    int n;
+    uint32_t f_fll = 0;
+    int32_t est1 = 0;
+
+    start();
+    tone_phase = 0.0;
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+    for (n = 0; n < 4000 && update2 < 0; n++) {
+        tone_cycle(40, freq);
+        if (n < 1200) {
+            rot_valid[n] = obs.rot_s5.valid;
+            memcpy(rot_i[n], obs.rot_s5.i, sizeof(rot_i[n]));
+            memcpy(rot_q[n], obs.rot_s5.q, sizeof(rot_q[n]));
+        }
+        if (obs.pll_fll_restart && restart_at < 0) {
+            restart_at = n;
+            check("restart seen in FLL", obs.pll_state, LCR_FX_ST_FLL);
+        }
+        if (obs.fll_update && update1 < 0) {
+            update1 = n;
+            est1 = (int32_t)obs.fll_estimate;
+            f_fll = obs.fll_f_fll;
+            check("first window has no gain shift", (int32_t)f_fll, est1);
+            check("window fresh in the update clock", (long long)fx->cur.fll.slots, 0);
+            tone_cycle(40, freq);
+            n++;
+            check("NCO picks up f_fll one edge later", obs.nco_freq, f_fll);
+            for (int g = 3; g <= 6; g++) {
+                tone_cycle(40, freq);
+                n++;
+                if (g == 5)
+                    check("guard edge u+5 takes no slot", (long long)fx->cur.fll.slots, 0);
+            }
+            check("edge u+6 opens the window", (long long)fx->cur.fll.slots, 1);
+        } else if (obs.fll_update && update1 >= 0) {
+            update2 = n;
+        }
+    }
+    check("first update 148 clocks after the restart pulse", update1 - restart_at, 148);
+    check("next update 537 clocks on", update2 - update1, 537);
+
+    /* the slot at edge 8 of the restart edge showed at edge 5 two cycles before */
+    if (restart_at >= 3 && restart_at + 126 < 1200) {
+        long long zr = 0, zi = 0, zm = 0;
+        for (int m = restart_at - 2; m < restart_at + 126; m++) {
+            for (int k = 0; k < 32; k++) {
+                int pm = k ? m : m - 1, pk = k ? k - 1 : 31;
+                int a = reduce_by_hand(rot_i[m][k]), b = reduce_by_hand(rot_q[m][k]);
+                int c = reduce_by_hand(rot_i[pm][pk]), d = reduce_by_hand(rot_q[pm][pk]);
+                long long re = a * c + b * d;
+                long long im = b * c - a * d;
+                if (k == 0 && !rot_valid[m - 1])
+                    continue;
+                zr += re * re - im * im;
+                zi += 2 * re * im;
+                zm += re * re + im * im;
+            }
+        }
+        check("first window from the rotated samples", est1, lcr_fx_fll_estimate(zr, zi));
+        check("first window passes the gate", 256 * (llabs(zr) + llabs(zi)) >= 64 * zm, 1);
+    } else {
+        check("first window inside the record", 0, 1);
+    }
+    check("estimate positive, within a factor 2 of 2^24", est1 > (1 << 23) && est1 < (1 << 25), 1);
+    check("OBS_FFLL", reg_read(LCR_FX_REG_OBS_FFLL) != 0, 1);
+}
+
+/* estimates under THRESH twice raise the request, taken at the next step */
+static void test_handoff(void)
+{
+    const double freq = 1.0 / 256.0;
+    int32_t estimates[16];
+    int updates = 0, request_update = -1;
+    int n;
+
+    start();
+    tone_phase = 0.0;
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+    for (n = 0; n < 20000 && !obs.pll_handoff_ack; n++) {
+        int request_before = obs.fll_handoff_req;
+        tone_cycle(40, freq);
+        if (obs.fll_update && updates < 16)
+            estimates[updates++] = (int32_t)obs.fll_estimate;
+        if (obs.fll_handoff_req && !request_before)
+            request_update = updates - 1;
+    }
+    check("hand-off taken", obs.pll_handoff_ack, 1);
+    check("request raised with an update", request_update >= 1, 1);
+    if (request_update >= 1) {
+        int first = -1;
+        for (int j = 1; j < updates && first < 0; j++)
+            if (llabs(estimates[j]) < 0x155555 && llabs(estimates[j - 1]) < 0x155555)
+                first = j;
+        check("request at the second estimate under THRESH", request_update, first);
+    }
+
+    {
+        uint32_t f_fll = obs.fll_f_fll;
+        int32_t step = (int32_t)obs.fll_handoff_step;
+        uint64_t nu = obs.pll_nu;
+        uint32_t freq_before;
+
+        tone_cycle(40, freq);
+        check("state PLL_ACQ after hand-off", obs.pll_state, LCR_FX_ST_PLL_ACQ);
+        check("f_fll cleared", obs.fll_f_fll, 0);
+        check("request cleared", obs.fll_handoff_req, 0);
+        check("lock clear on entry", obs.pll_lock_clear, 1);
+        check("nu takes f_fll and step",
+              (long long)obs.pll_nu,
+              (long long)((nu + ((uint64_t)(int64_t)((int64_t)(int32_t)f_fll + step) << 16)) &
+                          ((UINT64_C(1) << 48) - 1u)));
+        freq_before = obs.nco_freq;
+        tone_cycle(40, freq);
+        check("f moves by exactly step", (int32_t)(obs.nco_freq - freq_before), step);
+    }
+}
+
+/* a reacquire cause in the step of a pending request restarts the FLL and drops the request */
+static void test_handoff_waits(void)
+{
+    const double freq = 1.0 / 256.0;
+    int n;
+
+    start();
+    tone_phase = 0.0;
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+    for (n = 0; n < 20000 && !fx->cur.fll.handoff_req; n++)
+        tone_cycle(40, freq);
+    check("request pending", fx->cur.fll.handoff_req, 1);
+    check("ack without a cause", lcr_fx_pll_handoff_ack(&fx->cur), 1);
+
+    /* stands in for a REACQUIRE write landing in this clock */
+    fx->cur.csr.reacquire = 1;
+    check("no ack beside a reacquire cause", lcr_fx_pll_handoff_ack(&fx->cur), 0);
+    tone_cycle(40, freq);
+    tone_cycle(40, freq);
+    check("FLL restarted", obs.pll_fll_restart, 1);
+    check("still FLL", obs.pll_state, LCR_FX_ST_FLL);
+    check("request still standing at the restart edge", obs.fll_handoff_req, 1);
+    check("not taken at the restart edge", obs.pll_handoff_ack, 0);
+    tone_cycle(40, freq);
+    check("request dropped by the restart", obs.fll_handoff_req, 0);
+    check("still FLL after the restart", obs.pll_state, LCR_FX_ST_FLL);
+    check("f_fll kept", obs.fll_f_fll != 0, 1);
+}
+
+/* independent fade detector for the check below */
+typedef struct {
+    long long fa, ref;
+    int fade, exit_count, start, end;
+} fade_ref_t;
+
+static void fade_predict(fade_ref_t *p, int power_log2)
+{
+    long long fa = p->fa + lcr_fx_asr(16LL * power_log2 - p->fa, 3);
+    int was_fade = p->fade;
+
+    p->start = p->end = 0;
+    if (!was_fade && fa < p->ref - 16 * 128) {
+        p->fade = p->start = 1;
+        p->exit_count = 0;
+    } else if (was_fade) {
+        p->exit_count = fa > p->ref - 16 * (128 - 21) ? p->exit_count + 1 : 0;
+        if (p->exit_count >= 16) {
+            p->fade = 0;
+            p->end = 1;
+            p->exit_count = 0;
+        }
+    }
+    if (!was_fade)
+        p->ref += lcr_fx_asr(fa - p->ref, 12);
+    p->fa = fa;
+}
+
+static void const_beat(int i, int q)
+{
+    in.s_axis_tvalid = 1;
+    for (int k = 0; k < 32; k++) {
+        in.in_i[k] = (int8_t)i;
+        in.in_q[k] = (int8_t)q;
+    }
+}
+
+/* 12 dB drop into holdover, back with the grace period, FLL disabled */
+static void test_fade(void)
+{
+    /* log2 block power of 32 lanes: 32 * 32^2 = 2^15 and 32 * 8^2 = 2^11 */
+    static const int level[2] = {960, 704};
+    int fed[8] = {0};
+    fade_ref_t p;
+    int hold_history[3] = {0, 0, 0};
+    int n, mismatches = 0, starts = 0, ends = 0, hold_at = -1, return_at = -1;
+    int clear_at = -1, unlocked_at = -1, erased_ok = 1;
+    long long nu_hold = 0;
+    int gain_hold = 0;
+
+    start();
+    apb(1, LCR_FX_REG_LOOP_CFG, 0x2, NULL, NULL);
+    apb(1, 0x024, 0, NULL, NULL);
+    apb(1, 0x028, 0, NULL, NULL);
+    apb(1, 0x040, 4, NULL, NULL);
+    apb(1, 0x04C, 0x00408061u, NULL, NULL);
+    apb(1, 0x058, (20u << 16) | 16u, NULL, NULL);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
+    for (n = 0; n < 10; n++)
+        cycle();
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+    for (n = 0; n < 300; n++) {
+        const_beat(32, 0);
+        cycle();
+    }
+    check("locked before the fade", fx->cur.dec.locked, 1);
+    check("reference valid", fx->cur.agc.ref_valid, 1);
+    p.fa = fx->cur.agc.fade_avg;
+    p.ref = fx->cur.agc.fade_ref;
+    p.fade = p.exit_count = p.start = p.end = 0;
+
+    /* the beat fed at cycle n passes edge 4 at the end of cycle n + 3 and shows in n + 4 */
+    for (n = 0; n < 400; n++) {
+        int low = n >= 10 && n < 200;
+        int turned = n >= 200;
+
+        if (low)
+            const_beat(8, 0);
+        else if (turned)
+            const_beat(0, 32);
+        else
+            const_beat(32, 0);
+        fed[n & 7] = low;
+        cycle();
+        if (n >= 1) {
+            fade_predict(&p, level[fed[(n - 4) & 7]]);
+            mismatches += obs.agc_fade_start != p.start || obs.agc_fade_end != p.end ||
+                          obs.agc_fade != p.fade;
+        }
+        starts += obs.agc_fade_start;
+        ends += obs.agc_fade_end;
+        if (obs.pll_hold && hold_at < 0) {
+            hold_at = n;
+            nu_hold = (long long)obs.pll_nu;
+            gain_hold = obs.agc_gain;
+        }
+        if (obs.pll_hold &&
+            ((long long)obs.pll_nu != nu_hold || obs.agc_gain != gain_hold || obs.pll_delta != 0))
+            erased_ok = 0;
+
+        /* a beat on the port was decoded at edge 7 with the state of two cycles before */
+        hold_history[n % 3] = obs.pll_hold;
+        if (n >= 2 && hold_history[(n - 2) % 3])
+            for (int h = 0; h < out.beats; h++)
+                if (!((out.status[h] >> LCR_FX_TU_HOLDOVER) & 1u) || !out.erased[h][5])
+                    erased_ok = 0;
+        if (hold_at >= 0 && return_at < 0 && obs.pll_state == LCR_FX_ST_PLL_ACQ)
+            return_at = n;
+        if (return_at >= 0 && unlocked_at < 0 && !obs.dec_locked)
+            unlocked_at = n;
+        if (return_at >= 0 && clear_at < 0 && obs.pll_lock_clear)
+            clear_at = n;
+    }
+    check("fade flag matches the hand recurrence", mismatches, 0);
+    check("one fade start", starts, 1);
+    check("one fade end", ends, 1);
+    check("holdover entered", hold_at >= 0, 1);
+    check("nu, G and delta held, beats erased with the holdover bit", erased_ok, 1);
+    check("returned to PLL_ACQ", return_at > hold_at, 1);
+    check("lock lost inside the grace period", unlocked_at >= 0 && unlocked_at < return_at + 20, 1);
+    check("reacquire after grace 20 and UNLOCK_N 4", clear_at - return_at, 24);
+    check("CNT_FADE", reg_read(LCR_FX_REG_CNT_FADE), 1);
+    check("FADE_START and FADE_END raised",
+          (reg_read(LCR_FX_REG_INT_STATUS) >> LCR_FX_INT_FADE_START) & 3u, 3);
+}
+
+/* a fade that outlasts HOLD_LIMIT goes through AGC to FLL with the frequency kept */
+static void test_hold_limit(void)
+{
+    int n, hold_at = -1, fll_at = -1, settled_seen = 0, ends = 0;
+    uint32_t f_fll_held = 0;
+    uint64_t nu_held = 0;
+    uint32_t status;
+
+    start();
+    apb(1, 0x05C, 40, NULL, NULL);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
+    for (n = 0; n < 10; n++)
+        cycle();
+    tone_phase = 0.0;
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+
+    /* run into FLL past the first update, so f_fll is not 0 */
+    for (n = 0; n < 3000 && !(obs.pll_state == LCR_FX_ST_FLL && obs.fll_f_fll != 0); n++)
+        tone_cycle(32, 1.0 / 512.0);
+    check("in FLL with f_fll", obs.pll_state == LCR_FX_ST_FLL && obs.fll_f_fll != 0, 1);
+
+    for (n = 0; n < 3000 && fll_at < 0; n++) {
+        tone_cycle(8, 1.0 / 512.0);
+        ends += obs.agc_fade_end;
+        if (obs.pll_hold && hold_at < 0) {
+            hold_at = n;
+            f_fll_held = obs.fll_f_fll;
+            nu_held = obs.pll_nu;
+        }
+        if (hold_at >= 0 && n == hold_at + 40) {
+            check("AGC after 40 slots of holdover", obs.pll_state, LCR_FX_ST_AGC);
+            check("AGC restart pulse", obs.pll_agc_restart, 1);
+            check("stale", obs.pll_stale, 1);
+        }
+        if (hold_at >= 0 && n == hold_at + 41) {
+            check("restart clears settled", obs.agc_settled, 0);
+            check("restart clears the fade", obs.agc_fade, 0);
+            check("restart clears the reference", fx->cur.agc.ref_valid, 0);
+            check("old settled flag not taken", obs.pll_state, LCR_FX_ST_AGC);
+            check("restart is one clock", obs.pll_agc_restart, 0);
+        }
+        if (hold_at >= 0 && n > hold_at + 41 && obs.agc_settled)
+            settled_seen = 1;
+        if (hold_at >= 0 && n > hold_at + 40 && obs.pll_state == LCR_FX_ST_FLL)
+            fll_at = n;
+    }
+    check("holdover entered from FLL", hold_at >= 0, 1);
+    check("remembered FLL", fx->cur.pll.remembered, LCR_FX_ST_FLL);
+    check("FLL only after the AGC settled again", fll_at > 0 && settled_seen, 1);
+    check("FLL restart on entry", obs.pll_fll_restart, 1);
+    check("reference taken again", fx->cur.agc.ref_valid, 1);
+    check("f_fll kept", obs.fll_f_fll, f_fll_held);
+    check("nu kept", (long long)obs.pll_nu, (long long)nu_held);
+    check("no fade end event", ends, 0);
+    status = reg_read(LCR_FX_REG_STATUS);
+    check("STATUS.STALE", (status >> 11) & 1u, 1);
+    check("STATUS.FADE clear", (status >> 10) & 1u, 0);
+
+    for (n = 0; n < 30000 && !obs.dec_lock_gained; n++)
+        tone_cycle(8, 1.0 / 512.0);
+    check("lock gained at the new level", obs.dec_lock_gained, 1);
+    tone_cycle(8, 1.0 / 512.0);
+    check("STALE clears with lock", obs.pll_stale, 0);
+}
+
 int main(void)
 {
     lcr_fx_tables_init();
@@ -679,6 +1247,14 @@ int main(void)
     test_snapshot();
     test_slip();
     test_sequencer();
+    test_cordic();
+    test_clamp();
+    test_doppler();
+    test_fll_windows();
+    test_handoff();
+    test_handoff_waits();
+    test_fade();
+    test_hold_limit();
     if (fx)
         lcr_fx_free(fx);
     printf("%d passed, %d failed\n", passed, failed);

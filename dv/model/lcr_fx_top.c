@@ -13,6 +13,7 @@ void lcr_fx_tables_init(void)
     lcr_fx_agc_tables_init();
     lcr_fx_nco_rot_tables_init();
     lcr_fx_pll_tables_init();
+    lcr_fx_fll_tables_init();
     ready = 1;
 }
 
@@ -22,7 +23,9 @@ static void reset_state(lcr_fx_state_t *st)
     st->sync1 = 0;
     lcr_fx_ingress_reset(&st->ing);
     lcr_fx_agc_reset(&st->agc);
+    lcr_fx_doppler_reset(&st->dop);
     lcr_fx_nco_rot_reset(&st->nco);
+    lcr_fx_fll_reset(&st->fll);
     lcr_fx_pll_reset(&st->pll);
     lcr_fx_decide_reset(&st->dec);
     lcr_fx_csr_reset(&st->csr);
@@ -101,7 +104,9 @@ void lcr_fx_clock(lcr_fx_t *fx)
     lcr_fx_csr_decode(fx, &apb);
     lcr_fx_ingress_clock(fx, &fx->next);
     lcr_fx_agc_clock(fx, &fx->next);
+    lcr_fx_doppler_clock(fx, &fx->next);
     lcr_fx_nco_rot_clock(fx, &fx->next);
+    lcr_fx_fll_clock(fx, &fx->next);
     lcr_fx_pll_clock(fx, &fx->next);
     lcr_fx_decide_clock(fx, &fx->next);
     lcr_fx_csr_clock(fx, &apb, &fx->next);
@@ -162,6 +167,26 @@ void lcr_fx_observe(const lcr_fx_t *fx, lcr_fx_obs_t *obs)
     obs->csr_reacquire = st->csr.reacquire;
     obs->csr_ovf_clear = st->csr.ovf_clear;
     obs->obuf_shown = st->dec.shown;
+
+    obs->dop_f_eph = lcr_fx_doppler_f_eph(&st->dop);
+    obs->dop_applied = st->dop.applied;
+    obs->dop_late = st->dop.late;
+    obs->dop_count = st->dop.count;
+    obs->dop_full = st->dop.count == LCR_FX_DQ_DEPTH;
+    obs->dop_empty = st->dop.count == 0;
+    obs->fll_f_fll = (uint32_t)st->fll.f_fll;
+    obs->fll_handoff_req = st->fll.handoff_req;
+    obs->fll_handoff_step = (uint32_t)st->fll.handoff_step;
+    obs->fll_estimate = (uint32_t)st->fll.estimate;
+    obs->fll_update = st->fll.update;
+    obs->pll_handoff_ack = lcr_fx_pll_handoff_ack(st);
+    obs->pll_hold = st->pll.state == LCR_FX_ST_HOLDOVER;
+    obs->pll_stale = st->pll.stale;
+    obs->pll_agc_restart = st->pll.agc_restart;
+    obs->pll_fll_restart = st->pll.fll_restart;
+    obs->agc_fade = st->agc.fade;
+    obs->agc_fade_start = st->agc.fade_start;
+    obs->agc_fade_end = st->agc.fade_end;
 }
 
 uint32_t lcr_fx_obs_scalar(const lcr_fx_obs_t *obs, int id)
@@ -215,6 +240,25 @@ uint32_t lcr_fx_obs_scalar(const lcr_fx_obs_t *obs, int id)
     case LCR_FX_CSR_REACQUIRE: return (uint32_t)obs->csr_reacquire;
     case LCR_FX_CSR_OVF_CLEAR: return (uint32_t)obs->csr_ovf_clear;
     case LCR_FX_OBUF_SHOWN: return (uint32_t)obs->obuf_shown;
+    case LCR_FX_DOP_F_EPH: return obs->dop_f_eph;
+    case LCR_FX_DOP_APPLIED: return (uint32_t)obs->dop_applied;
+    case LCR_FX_DOP_LATE: return (uint32_t)obs->dop_late;
+    case LCR_FX_DOP_COUNT: return (uint32_t)obs->dop_count;
+    case LCR_FX_DOP_FULL: return (uint32_t)obs->dop_full;
+    case LCR_FX_DOP_EMPTY: return (uint32_t)obs->dop_empty;
+    case LCR_FX_FLL_F_FLL: return obs->fll_f_fll;
+    case LCR_FX_FLL_HANDOFF_REQ: return (uint32_t)obs->fll_handoff_req;
+    case LCR_FX_FLL_HANDOFF_STEP: return obs->fll_handoff_step;
+    case LCR_FX_FLL_ESTIMATE: return obs->fll_estimate;
+    case LCR_FX_FLL_UPDATE: return (uint32_t)obs->fll_update;
+    case LCR_FX_PLL_HANDOFF_ACK: return (uint32_t)obs->pll_handoff_ack;
+    case LCR_FX_PLL_HOLD: return (uint32_t)obs->pll_hold;
+    case LCR_FX_PLL_STALE: return (uint32_t)obs->pll_stale;
+    case LCR_FX_PLL_AGC_RESTART: return (uint32_t)obs->pll_agc_restart;
+    case LCR_FX_PLL_FLL_RESTART: return (uint32_t)obs->pll_fll_restart;
+    case LCR_FX_AGC_FADE: return (uint32_t)obs->agc_fade;
+    case LCR_FX_AGC_FADE_START: return (uint32_t)obs->agc_fade_start;
+    case LCR_FX_AGC_FADE_END: return (uint32_t)obs->agc_fade_end;
     default: return 0;
     }
 }

@@ -5,7 +5,7 @@ FX_BUILD := build/model
 FX_CC ?= gcc
 FX_CFLAGS := -O2 -std=c11 -Wall -Wextra -Werror
 FX_HDRS := $(FX_DIR)/lcr_fx.h $(FX_DIR)/lcr_fx_int.h
-FX_SRCS := $(addprefix $(FX_DIR)/lcr_fx_,ingress.c agc.c nco_rot.c pll.c decide.c csr.c top.c)
+FX_SRCS := $(addprefix $(FX_DIR)/lcr_fx_,ingress.c agc.c doppler.c nco_rot.c fll.c pll.c decide.c csr.c top.c)
 FX_OBJS := $(patsubst $(FX_DIR)/%.c,$(FX_BUILD)/%.o,$(FX_SRCS))
 
 # C sources the testbench hands to the simulator, and the DPI header it includes
