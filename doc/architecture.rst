@@ -28,6 +28,7 @@ edge    stage                                  unit
 ======  =====================================  ==========================
 1       slot register                          lcr_ingress
 2       gain multiply, lane squares            lcr_agc
+2       ephemeris frequency                    lcr_doppler
 3       gain shift and saturate, block power   lcr_agc
 3       lane phases (beside the AGC)           lcr_nco_rot
 4       table lookup and products              lcr_nco_rot
@@ -40,6 +41,7 @@ edge    stage                                  unit
 8       loop filter, sequencer                 lcr_pll
 8       output buffer write                    lcr_decide
 8       lock and slip detector update          lcr_decide (side path)
+6 to 8  pair products, block sums, windows     lcr_fll (side path)
 ======  =====================================  ==========================
 
 A beat is presented on ``m_axis`` in the cycle after edge 8, so the base latency is 8
@@ -120,6 +122,36 @@ sequencer step of block n - 5.
 The default ``AGC_TARGET`` of 17.0 (1088) is ``log2(32 * 64^2)``, unit power per symbol
 for 32 lanes.
 
+lcr_doppler
+-----------
+
+The ephemeris frequency ``f_eph`` follows a queue of up to eight timed segments, each a
+start block S (48 bits), a frequency F (32 bits, cycles per symbol, LSB 2^-32) and a rate
+R (32 bits signed, cycles per symbol per block, LSB 2^-52). Within a segment
+``f_eph(n) = F + R (n - S)``, so the rate resolution is 2^-52 cycles per symbol per
+block, or 0.066 Hz/s at 3.072 GBaud and 96 MHz.
+
+The unit keeps a 52-bit accumulator ``acc`` (LSB 2^-52, modular) and the active rate, both
+0 after reset, and ``f_eph = acc[51:20]``. It steps at edge 2 of every slot, valid or
+not, with the block index n of the slot at edge 1:
+
+* when the queue's head has ``S == n``, ``acc <= F * 2^20``, the rate becomes R and the
+  head leaves the queue (segment applied);
+* when the head has ``S < n``, the same happens and the segment is flagged late;
+* otherwise ``acc <= acc + R_active``.
+
+The NCO reads the ``f_eph`` register at edge 3 of the same slot, so block S is the first
+block rotated with frequency F. After the last segment the ramp continues with the last
+rate. A late head is applied from its start frequency as it stands, without the ramp it
+missed.
+
+Segments are written to the staging registers and pushed with ``CMD.DQ_PUSH``. A push to
+a full queue is refused with PSLVERR, sets the sticky ``STATUS.DQ_ERROR`` and raises
+``INT_STATUS.DQ_EVENT``. ``CMD.DQ_FLUSH`` empties the queue and leaves the active segment
+ramping. When a flush and an activation fall on the same edge, the head activates and
+the rest of the queue is emptied. Firmware pushes segments in order of start block, and
+the queue applies them in the order pushed.
+
 lcr_nco_rot
 -----------
 
@@ -182,7 +214,8 @@ Loop filter (edge 8). For a valid slot in PLL_ACQ or TRACK:
 * ``D = dq_{n-1} + dq_{n-2} + dq_{n-3} + dq_{n-4} + dq_{n-5} + sat_24((N W) >>> 26)``;
 * ``X = rnd(S_hat * D, 17)`` and ``E_c = sat_20(E - X)``;
 * ``delta_n = wrap_32(rnd(E_c * KP_M * 2^KP_E, 12))``;
-* ``nu <= wrap_48(nu + rnd(E_c * KI_M * 2^KI_E, 12))``.
+* ``nu <= wrap_48(nu + dv_n)``, unless the integrator is already outside the frequency
+  clamp (lcr_fll), in which case the step sets it to the limit instead.
 
 Otherwise ``delta_n = 0`` and nu holds, except in IDLE, where nu is cleared. The gains are
 those of the acquisition gear in PLL_ACQ and of the tracking gear in TRACK, unless
@@ -215,6 +248,88 @@ cycles per symbol) per error LSB (2^-8). From the loop design, ``Kp = K1 / (2 pi
 ``Ki = K1 K2 / (2 pi)`` in cycles per unit error, with ``K1`` already divided by the
 detector slope Kd at the operating point. ``KP_M 2^(KP_E-12) = Kp 2^24`` and
 ``KI_M 2^(KI_E-12) = Ki 2^40``.
+
+lcr_fll
+-------
+
+The FLL measures the residual frequency from the rotated samples with a squared
+differential detector and corrects ``f_fll``, which the NCO adds to f. It runs only in
+the FLL state.
+
+Per lane (edge 6), on reduced samples ``r = (sat_6(rnd(I, 4)), sat_6(rnd(Q, 4)))``:
+
+* ``u = r_k conj(r_(k-1))``, with ``r_(-1)`` the lane N - 1 of the previous slot, kept
+  whole (13 bits signed).
+
+We do not round u, because rounding ties toward plus infinity biases Im u upward on
+every pair, and the squared detector turns that into a frequency bias of about 14 MHz
+at 10 dB.
+
+The pair of lane 0 counts only when the previous slot (one clock earlier) was valid.
+Block sums (edge 7) over the counted pairs:
+
+* ``ZRb = sum (Re u^2 - Im u^2)``, ``ZIb = sum 2 Re u Im u``,
+  ``ZMb = sum (Re u^2 + Im u^2)``.
+
+Windows (edge 8). A slot counts when the sequencer state before this edge's step is FLL
+and no hand-off request stands. At an edge that sees the restart pulse the window is
+cleared and that edge's slot is its first. In the FLL state a window accumulates
+``ZR``, ``ZI`` and ``ZM`` over
+``2^W / N`` valid slots, with ``W = WIN_FIRST`` for the first window after entering FLL
+and ``WIN`` after it. A slot with the gap flag discards the open window and starts a new
+one. A window that is full at edge w is solved, and the result is written at edge
+w + 20. Accumulation then restarts with the slot whose edge 8 is the update edge plus 6,
+so every block of the next window was rotated with the updated frequency.
+
+Solver. The angle of ``ZR + j ZI`` is found by a 16-step CORDIC in vectoring mode:
+
+1. ``s = max(0, bits(max(|ZR|, |ZI|)) - 20)``, ``x = ZR >>> s``, ``y = ZI >>> s``;
+2. if x < 0: ``a = +2^23`` when y >= 0 and ``-2^23`` otherwise, then ``x = -x``,
+   ``y = -y``; else ``a = 0``;
+3. for i = 0 to 15: if y >= 0, ``(x, y) = (x + (y >>> i), y - (x >>> i))`` and
+   ``a = a + ATAN[i]``, else ``(x, y) = (x - (y >>> i), y + (x >>> i))`` and
+   ``a = a - ATAN[i]``, with ``ATAN[i] = round(2^24 atan(2^-i) / (2 pi))``.
+
+``bits(v)`` is the position of the leading one plus one (0 for v = 0). The angle a is in
+units of 2^-24 cycles, and the squared detector doubles the phase step, so the estimate is
+``est = a * 2^7`` in cycles per symbol (LSB 2^-32), unambiguous to plus and minus fs/4.
+
+Update (edge w + 20). The estimate counts only when the coherence gate passes,
+``256 (|ZR| + |ZI|) >= GATE * ZM``. A gated-out window changes nothing and clears the
+hand-off count. For a counted estimate:
+
+* ``step = rnd(est, g)`` with g = 0 for the first window and ``GAIN_SH`` after it;
+* the hand-off count goes up when ``|est| < THRESH`` and is cleared otherwise;
+* when the count reaches ``HANDOFF_N``, the FLL raises a hand-off request that carries
+  step, and stops accumulating;
+* otherwise ``f_fll <= clamp(f_fll + step)``.
+
+Hand-off. lcr_pll takes the request in a sequencer step with no higher-priority event
+and without the restart pulse, so a request that is still standing when the FLL
+restarts is dropped rather than taken.
+In that step ``nu <= wrap_48(nu + (f_fll + step) * 2^16)`` and ``f_fll <= 0`` on the
+same edge, so f changes by exactly step, and the state moves to PLL_ACQ. The hand-off
+is not clamped, because f_fll already was.
+
+Clamp. ``f_fll + nu[47:16]`` is held within plus and minus ``FREQ_CLAMP`` (default
+400 MHz, 559,240,533) around f_eph, so the loop can never reach the fs/2 alias, where
+every decoded bit would be inverted. For an FLL update the new f_fll is limited to
+``[-FREQ_CLAMP - nu_hi, FREQ_CLAMP - nu_hi]`` with ``nu_hi = nu >>> 16``. For an
+integrator step the check uses the registers before the step, to keep it off the loop's
+critical path: when ``nu_hi + f_fll`` is above ``FREQ_CLAMP`` the step sets nu to
+``(FREQ_CLAMP - f_fll) 2^16``, when it is below ``-FREQ_CLAMP`` to
+``(-FREQ_CLAMP - f_fll) 2^16``, and otherwise it adds dv as usual. The integrator can so
+pass the limit by one step at most, and dv enters W unchanged.
+
+The first window is the first to fill after an entry, and it uses WIN_FIRST and g = 0
+even when its update is discarded or gated out. A restart cancels a solve in progress,
+whose update is never written, and clears the carried step.
+
+The FLL holds its sums, its window position and f_fll in holdover. An update that falls
+due while the state is not FLL is discarded, and a new window starts on the return. A
+pending hand-off request is kept through holdover. Every entry to FLL restarts it with
+the first window and a zero hand-off count, drops a pending request and keeps f_fll. With
+``LOOP_CFG.FLL_DISABLE`` set the FLL never runs and f_fll stays 0.
 
 Loop figures from the double-precision model
 --------------------------------------------
@@ -264,66 +379,116 @@ block loop, where the reference observes about -8 dB. Lock held at -11.0 dB.
 Acquisition sequencer
 ---------------------
 
-The sequencer steps at edge 8 of every slot, valid or not. Its inputs are registers:
-``CTRL.ENABLE``, the stream-running flag of ingress, the AGC settled flag, the lock flag
-of lcr_decide and a REACQUIRE pulse from the CSR.
+The sequencer in lcr_pll steps at edge 8 of every slot, valid or not. Its inputs are
+registers: ``CTRL.ENABLE``, the stream-running flag of ingress, the AGC settled and fade
+flags, the lock flag of lcr_decide, the FLL's hand-off request and a REACQUIRE pulse from
+the CSR.
 
 =========  =================================================================
 state      leaves when
 =========  =================================================================
 IDLE       ENABLE is set and the stream runs: to AGC
 AGC        the AGC is settled: to FLL, or to PLL_ACQ with the FLL disabled
-FLL        the hand-off completes: to PLL_ACQ
+FLL        the hand-off is taken: to PLL_ACQ
 PLL_ACQ    lock holds for GEAR_DWELL valid slots: to TRACK
-TRACK      (reacquire causes only)
+TRACK      (reacquire causes and fades only)
 HOLDOVER   fade end: back to the state it came from
 =========  =================================================================
 
 Rules, in order of priority in one step:
 
-1. ENABLE clear moves every state to IDLE, clears nu and the lock detector.
-2. A reacquire cause in PLL_ACQ or TRACK moves to FLL, or restarts PLL_ACQ when the FLL
-   is disabled, keeps the frequency and clears the lock detector. The causes are the
-   REACQUIRE command, a valid slot with the gap flag, no lock within ACQ_TIMEOUT valid
-   slots of entering PLL_ACQ (0 disables the timeout), and UNLOCK_N consecutive unlocked
-   valid slots once lock has been gained in this episode.
-3. Fade and hand-off rules (lcr_fll and the fade detector).
-4. The transitions of the table above.
+1. ENABLE clear moves every state to IDLE. It clears nu, f_fll, the FLL, the lock
+   detector, the fade reference and the stale flag.
+2. In HOLDOVER, when holdover has lasted ``HOLD_LIMIT`` slots, the state moves to AGC as
+   the fade rules describe.
+3. A reacquire cause in FLL, PLL_ACQ or TRACK moves to FLL (restarting it when already
+   there), or to PLL_ACQ when the FLL is disabled. The frequency is kept and the lock
+   detector cleared. The causes are the REACQUIRE command, a valid slot with the gap
+   flag, no lock within ACQ_TIMEOUT valid slots of entering PLL_ACQ (0 disables the
+   timeout), and UNLOCK_N consecutive unlocked valid slots once lock has been gained in
+   this episode. In HOLDOVER the REACQUIRE command and a gap slot instead change the
+   remembered state to FLL (PLL_ACQ with the FLL disabled).
+4. A fade in FLL, PLL_ACQ or TRACK moves to HOLDOVER and remembers the state.
+5. A hand-off request in FLL is taken: the state moves to PLL_ACQ.
+6. The transitions of the table above.
+
+So when a hand-off, a fade, a reacquire cause and an ENABLE change fall in one step,
+ENABLE wins, then the reacquire cause, then the fade, and the hand-off waits for a
+later step.
 
 ``GEAR_DWELL`` counts consecutive locked valid slots in PLL_ACQ and restarts on an
-unlocked one. The clear register ``pll_lock_clear`` is high while the state is IDLE or
-AGC and for one clock after every step that enters PLL_ACQ, so the lock flag can only
+unlocked one. The clear register ``pll_lock_clear`` is high while the state is IDLE, AGC
+or FLL and for one clock after every step that enters PLL_ACQ, so the lock flag can only
 rise once the loop runs. While the clear is high the sequencer takes the lock flag as
-clear.
+clear. Entering AGC from HOLDOVER sends a one-clock restart (``pll_agc_restart``) to the
+AGC, which clears its settled counter and the fade reference. The settled register is
+only cleared at the edge after the restart, so the step that sees the restart pulse
+takes the settled flag as clear.
 
-Until lcr_fll is present the sequencer goes from AGC straight to PLL_ACQ, and every
-reacquire cause restarts PLL_ACQ, as with the FLL disabled.
+A REACQUIRE command or a gap slot in HOLDOVER marks the return as an entry: the return
+then goes to FLL with ``pll_fll_restart`` (or to PLL_ACQ with the lock clear when the FLL
+is disabled), as any other reacquire would.
+
+The hand-off acknowledge (``pll_handoff_ack``) is the one signal between units that is
+not a register. It is formed from registers in lcr_pll in the step that takes the
+request, and lcr_fll clears f_fll on the same edge at which lcr_pll adds it to nu.
 
 Fades and holdover
 ------------------
 
-The fade detector and holdover are specified here and arrive with the fade detector in
-lcr_agc. The detector works on the pre-gain input power, not on the closed-loop AGC
-error, because the fast-attack AGC follows a slow fade closely enough that its error
-never reaches the depth. A short average of the log2 block power is compared with a
-reference level that is taken when the AGC settles and then tracks very slowly. The fade
-starts below ``reference - depth`` and ends after M blocks above
-``reference - depth + hysteresis``. The reference is frozen during a fade.
+The fade detector sits in lcr_agc and works on the pre-gain log power L of each valid
+slot (edge 4), not on the closed-loop AGC error, because the fast-attack AGC follows a
+slow fade closely enough that its error never reaches the depth. All levels are in log2
+power units with 10 fraction bits (``16 L`` for a value of L):
 
-A fade moves FLL, PLL_ACQ and TRACK to HOLDOVER, which remembers the state it came from.
-In holdover the AGC gain, the integrator, the FLL, the lock detector, the slip detector
-and the PLL_ACQ timer hold, delta is 0, every lane is erased and the NCO runs on
-``f_eph + f_fll + nu``. At fade end the sequencer returns to the remembered state on the
-held frequency, and lock loss cannot act during a grace period.
+* short average ``FA <= FA + ((16 L - FA) >>> FADE_AVG_SH)`` on every valid slot;
+* reference ``REF``, taken as ``REF <= FA`` when the AGC settled flag rises and when the
+  lock flag rises, and otherwise following ``REF <= REF + ((FA - REF) >>> FADE_REF_SH)``
+  on valid slots outside a fade;
+* the reference is valid from the first time it is taken until the state is IDLE or the
+  AGC restart arrives, and the detector acts only while it is valid;
+* a fade starts when ``FA < REF - 16 DEPTH`` and ends after ``FADE_EXIT_N`` consecutive
+  valid slots with ``FA > REF - 16 (DEPTH - HYST)``.
+
+FA and REF are 18 bits signed. At an edge with a valid slot the new FA is formed first,
+a take sets REF to that new FA, the slow tracking also uses the new FA, and the fade
+compares use the new FA against REF as it was before the edge and the reference-valid
+flag as it was before the edge. A take happens at the edge where the settled register
+rises and at an edge that sees the lock-gained pulse of lcr_decide. The fade flag is a
+register written at edge 4, and its rising and falling edges are one-clock events
+(``agc_fade_start``, ``agc_fade_end``). The AGC restart clears the fade flag without a
+fade-end event. DEPTH and
+HYST are in the 6-fraction-bit units of ``AGC_TARGET``, so 6 dB (a factor of 4 in power)
+is a depth of 128.
+
+A fade moves FLL, PLL_ACQ and TRACK to HOLDOVER, which remembers the state it came
+from. In holdover:
+
+* the AGC gain G holds, and the AGC's settled counter holds;
+* delta is 0 and nu holds;
+* the FLL holds its sums, window and f_fll;
+* the lock detector, the slip detector and the PLL_ACQ timeout hold;
+* every lane is erased and every beat carries the holdover status bit;
+* the NCO runs on ``f_eph + f_fll + nu``.
+
+At fade end the sequencer returns to the remembered state on the held frequency, and the
+unlock count stays at 0 for ``GRACE`` valid slots. A return does not clear the unlock
+count, so with GRACE = 0 it carries on from its value before the fade. The return is not an entry: the FLL
+continues its window and a pending hand-off waits for the next step.
 
 A drop in input power can last. The AGC may settle on a scintillation peak, or the
 signal may come back from a cloud 6 dB weaker and still usable, so the power never
-climbs back over ``reference - depth + hysteresis``. We therefore let the holdover limit
-end the fade itself: when holdover has lasted its limit, the held frequency is marked
-stale, the fade is cleared, the AGC settles again on the new level, the reference is
-taken again and the sequencer enters FLL, whose coherence gate rejects noise. The
-timeout never starts the FLL while the fade is still held. The reference is also taken
-again whenever lock is gained.
+climbs back over the exit level. The holdover limit therefore ends the fade itself.
+When holdover has lasted ``HOLD_LIMIT`` slots (valid or not, and a limit of 0 acts as
+1), the held frequency is
+marked stale (``STATUS.STALE``), and the sequencer moves to AGC. The AGC restart clears
+the fade, the reference and the AGC's settled counter, so the AGC settles on the new
+level, takes the reference again and the sequencer moves on to FLL with the frequency
+kept. The FLL's
+coherence gate keeps it from acting on noise. The limit never starts the FLL while the
+fade is still held. STALE clears when lock is gained.
+
+A fade in AGC or IDLE has no effect, because the reference is not yet valid.
 
 lcr_decide
 ----------
@@ -421,6 +586,20 @@ dec_lock_gained, _lost      1      decide       lock flag edges, one clock
 dec_slip, dec_slip_neg      1      decide       slip event and its direction, one clock
 dec_drop                    1      decide       output beat dropped, one clock
 dec_overflow                1      decide       sticky overflow
+dop_f_eph                   32     doppler      ephemeris frequency (edge 2)
+dop_applied, dop_late       1      doppler      segment applied, applied late, one clock
+dop_count                   4      doppler      queue entries
+fll_f_fll                   32     fll          FLL frequency
+fll_handoff_req             1      fll          hand-off request
+fll_handoff_step            32     fll          the step carried by the request
+fll_estimate                32     fll          last estimate, for observation
+fll_update                  1      fll          an estimate counted, one clock
+pll_handoff_ack             1      pll          hand-off taken (combinational)
+pll_hold                    1      pll          state is HOLDOVER
+pll_stale                   1      pll          held frequency is stale
+pll_agc_restart             1      pll          AGC restart, one clock
+agc_fade                    1      agc          fade flag (edge 4)
+agc_fade_start, _end        1      agc          fade flag edges, one clock
 ==========================  =====  ===========  ============================================
 
 Samples in ``agc_data_s3`` and ``rot_data_s5`` put lane k at ``[20k+19:20k]`` with I in

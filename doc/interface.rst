@@ -76,12 +76,16 @@ first               tuser[N+6]             first beat after the stream started
 The older beat is in the low half of ``m_axis_tdata`` and ``m_axis_tuser``. The output
 buffer holds up to eight beats. The port presents one beat while the buffer holds one and
 two while it holds two or more, with ``m_axis_tkeep`` all ones for two beats and only its
-low half set for one. A transfer takes every presented beat. Unused bits of a half that
-holds no beat are 0.
+low half set for one. A transfer takes every presented beat. While the port is stalled
+the presented beats do not change, so a stall that began with one beat presented keeps
+presenting that one beat until the transfer, even when more beats arrive meanwhile.
+Unused bits of a half that holds no beat are 0, and ``m_axis_tkeep`` is 0 while
+``m_axis_tvalid`` is low.
 
 Latency is 8 clocks for every beat while ``m_axis_tready`` is high: a beat on
 ``s_axis`` in cycle c is first presented in cycle c + 8. After a stall of s cycles the
-buffer drains two beats per transfer and latency is back to 8 within s cycles. When a
+buffer drains two beats per transfer and latency is back to 8 within s + 1 cycles (the
+extra cycle is the single beat that was on show when the stall began). When a
 beat arrives at a full buffer that is not drained in that cycle, the new beat is dropped,
 ``STATUS.OVERFLOW`` is set until ``CMD.OVF_CLEAR``, ``CNT_DROPPED`` counts it,
 ``INT_STATUS.OVERFLOW`` is raised and the next beat written carries ``gap_out``. No beat is
@@ -98,8 +102,9 @@ below, the output buffer is emptied and the block counter restarts from 0. A res
 mid-traffic loses the beats in flight and the configuration, so firmware reprograms the
 block afterwards.
 
-In the first cycle after reset an APB access completes normally, and an input beat is
-ignored because ENABLE resets to 0.
+``pready`` comes from a register, so it is also low in the first cycle after reset. An
+APB access whose setup phase falls in that cycle completes normally, without wait states.
+An input beat in that cycle is ignored because ENABLE resets to 0.
 
 APB
 ---
@@ -108,10 +113,18 @@ The port follows APB4. Reads complete without wait states. Writes complete witho
 states except a write to a shadow register or to ``CMD`` while a commit is in flight
 (``STATUS.COMMIT_BUSY``), which is held with ``pready`` low until the commit completes.
 A register changes on the clock edge that completes the write. A read returns the
-register value in the access cycle.
+register value in the access cycle, and ``prdata`` is 0 outside the access phase of a
+read. In an access phase that does not complete (wait states, or while in reset)
+``prdata`` is not specified. Every write to ``CMD`` is held while a commit is in flight, also one that does not
+set COMMIT. A held write completes at the first edge after ``COMMIT_BUSY`` has cleared,
+which is edge e + 9 at the earliest for a commit written at edge e.
+
+Registers are decoded from ``paddr[11:2]``, and ``paddr[1:0]`` is ignored, so an
+unaligned address reaches the register of its word.
 
 ``pslverr`` is raised for an access to an unmapped address and for a write to a
-read-only register, with no other effect. ``pstrb`` selects the bytes written. In
+read-only register, with no other effect. It is high only in the cycle that completes
+such an access, and an unmapped read returns 0. ``pstrb`` selects the bytes written. In
 ``CMD`` and ``INT_STATUS`` a bit in an unselected byte is taken as 0. ``pprot`` is
 ignored.
 
@@ -123,6 +136,21 @@ A write of 1 to ``CMD.COMMIT`` completing at edge e marks the slot formed at edg
 is in flight from edge e to edge e + 8. ``STATUS.COMMIT_BUSY`` is set for that time and
 ``INT_STATUS.COMMIT_DONE`` is raised at edge e + 8. A commit is carried out whether or
 not the stream runs, because the marker moves with every slot.
+
+The command pulses reach the units one clock after the write. For a ``CMD`` write
+completing at edge e:
+
+=============  ==================================================================
+bit            effect
+=============  ==================================================================
+COMMIT         ``csr_commit_req`` is high in the cycle after e, COMMIT_BUSY is set at e
+REACQUIRE      ``csr_reacquire`` is high in the cycle after e, the sequencer acts at e + 1
+OVF_CLEAR      ``csr_ovf_clear`` is high in the cycle after e, the flag clears at e + 1
+DQ_PUSH        ``csr_dq_push`` is high in the cycle after e, the segment enters at e + 1
+DQ_FLUSH       ``csr_dq_flush`` is high in the cycle after e, the queue empties at e + 1
+ERR_CLEAR      STATUS.DQ_ERROR is 0 from edge e on
+CNT_CLEAR      every counter is 0 from edge e on
+=============  ==================================================================
 
 Registers
 ---------
@@ -150,27 +178,41 @@ address     register               access  S     reset         fields
 0x03C       ACQ_TIMEOUT            RW      S     0             [23:0] slots, 0 disables
 0x040       UNLOCK_N               RW      S     0x00000100    [15:0] unlocked slots before reacquiring
 0x044       AGC_TARGET             RW      S     0x00000440    [11:0] log2 block power, 6 fraction bits
-0x048       AGC_LOOP               RW      S     0x00400A62    [3:0] MU_ACQ, [7:4] MU_TRK, [15:8] TOL, [31:16] SETTLE_N
+0x048       AGC_LOOP               RW      S     0x00403062    [3:0] MU_ACQ, [7:4] MU_TRK, [15:8] TOL, [31:16] SETTLE_N
 0x04C       LOCK_CFG               RW      S     0x00408068    [3:0] LOCK_SH, [7:4] SLIP_SH, [15:8] LOCK_ON, [23:16] LOCK_OFF
 0x050       DECIDE_CFG             RW      S     0x00000080    [7:0] SOFT_SCALE, [11:8] ERASE_THR
+0x054       FADE_CFG               RW      S     0x00C31580    [7:0] DEPTH, [15:8] HYST, [19:16] AVG_SH, [23:20] REF_SH
+0x058       FADE_EXIT              RW      S     0x01000010    [15:0] EXIT_N, [31:16] GRACE
+0x05C       HOLD_CFG               RW      S     0x00100000    [23:0] HOLD_LIMIT, slots
+0x060       FLL_CFG                RW      S     0x004021EC    [3:0] WIN_FIRST, [7:4] WIN, [11:8] GAIN_SH, [15:12] HANDOFF_N, [23:16] GATE
+0x064       FLL_THRESH             RW      S     0x00155555    hand-off threshold, cycles per symbol, LSB 2^-32
+0x068       FREQ_CLAMP             RW      S     0x21555555    limit of f_fll + nu, cycles per symbol, LSB 2^-32
+0x080       DQ_START_LO            RW            0             staged start block [31:0]
+0x084       DQ_START_HI            RW            0             [15:0] staged start block [47:32]
+0x088       DQ_FREQ                RW            0             staged frequency, cycles per symbol, LSB 2^-32
+0x08C       DQ_RATE                RW            0             staged rate, signed, cycles per symbol per block, LSB 2^-52
 0x0C0       CNT_MISSING            RO            0             missing input beats
 0x0C4       CNT_DROPPED            RO            0             dropped output beats
 0x0C8       CNT_SLIP_POS           RO            0             positive slips
 0x0CC       CNT_SLIP_NEG           RO            0             negative slips
 0x0D0       CNT_LOCK_LOSS          RO            0             lock losses
+0x0D4       CNT_FADE               RO            0             fades started
+0x0D8       CNT_LATE               RO            0             segments applied late
 0x0E0       BLK_LO                 RO            0             block counter [31:0]
 0x0E4       BLK_HI                 RO            0             block counter [47:32] snapshot
 0x0E8       PPS_LO                 RO            0             PPS capture [31:0]
 0x0EC       PPS_HI                 RO            0             PPS capture [47:32] snapshot
 0x100       OBS_FREQ               RO            0             NCO frequency, cycles per symbol, LSB 2^-32
 0x104       OBS_NU                 RO            0             integrator [47:16]
+0x108       OBS_FFLL               RO            0             FLL frequency f_fll, LSB 2^-32
+0x10C       OBS_FEPH               RO            0             ephemeris frequency f_eph, LSB 2^-32
 0x110       OBS_GAIN               RO            0             [15:0] AGC gain G
 0x114       OBS_PHASE              RO            0             NCO phase, cycles, LSB 2^-32
 ==========  =====================  ======  ====  ============  ==========================
 
-The FLL, Doppler queue and fade registers (0x054 to 0x068, 0x080 to 0x08C, 0x0D4, 0x0D8,
-0x108 and 0x10C) are reserved for the units that use them and answer as unmapped until
-those units are present.
+Every address that is not in the table is unmapped. DEPTH and HYST are in the units of
+AGC_TARGET (log2 power with 6 fraction bits), so 6 dB is 128 and 1 dB is 21. The FLL
+windows are 2^WIN symbols, 8 to 14.
 
 ``LOOP_CFG.GEAR`` is 0 for the automatic gear, 1 to force the acquisition gains and 2 to
 force the tracking gains.
@@ -182,7 +224,10 @@ bit  name        action
 ===  ==========  ===========================================================
 0    COMMIT      apply the shadow registers from the next block on
 1    REACQUIRE   send the loop back to acquisition, frequency kept
+2    DQ_PUSH     push the staged segment into the Doppler queue
+3    DQ_FLUSH    empty the Doppler queue
 4    OVF_CLEAR   clear STATUS.OVERFLOW
+5    ERR_CLEAR   clear STATUS.DQ_ERROR
 6    CNT_CLEAR   clear every event counter
 ===  ==========  ===========================================================
 
@@ -193,17 +238,48 @@ bits     name            meaning
 =======  ==============  ================================================
 [2:0]    STATE           sequencer state (0 IDLE, 1 AGC, 2 FLL, 3 PLL_ACQ, 4 TRACK, 5 HOLDOVER)
 3        LOCKED          lock flag
-4        GEAR_TRK        tracking gains in use
+4        GEAR_TRK        the last loop step used the tracking gains
 5        AGC_SETTLED     AGC settled flag
 6        COMMIT_BUSY     a commit is in flight
 7        RUNNING         the input stream runs
 8        OVERFLOW        sticky output-buffer overflow
+9        HOLDOVER        the loop is in holdover
+10       FADE            fade flag
+11       STALE           the held frequency outlasted the holdover limit
+12       DQ_FULL         the Doppler queue holds eight segments
+13       DQ_EMPTY        the Doppler queue is empty
+[17:14]  DQ_COUNT        segments in the Doppler queue
+18       DQ_ERROR        sticky: a push was refused
 =======  ==============  ================================================
 
-INT_STATUS and INT_ENABLE bits: 0 LOCK_GAINED, 1 LOCK_LOST, 4 MISSING, 5 OVERFLOW,
-7 PPS, 8 COMMIT_DONE, 9 SLIP. Bits 2, 3 and 6 (fade start, fade end and Doppler queue
-events) are reserved for the units that raise them. An event sets its bit at the edge
-where it occurs. ``irq`` is high while any bit is set in both INT_STATUS and INT_ENABLE.
+INT_STATUS and INT_ENABLE bits: 0 LOCK_GAINED, 1 LOCK_LOST, 2 FADE_START, 3 FADE_END,
+4 MISSING, 5 OVERFLOW, 6 DQ_EVENT, 7 PPS, 8 COMMIT_DONE, 9 SLIP.
+``irq`` is high while any bit is set in both INT_STATUS and INT_ENABLE. It is formed
+without a register from the two, so it follows a W1C or an INT_ENABLE write in the cycle
+after the completing edge.
+
+The units flag their events with one-clock registers (the unit-boundary signals of
+``architecture.rst``). The CSR takes such a signal at the edge that ends the cycle in
+which it is high, so an event registered by its unit at edge x sets its INT_STATUS bit
+and increments its counter at edge x + 1. For example, a missing beat on ``s_axis`` in
+cycle c raises ``ing_missing`` at edge c + 1, and ``INT_STATUS.MISSING`` and
+``CNT_MISSING`` change at edge c + 2. COMMIT_DONE is set by the CSR itself at edge e + 8.
+
+=============  ===============  ======================================
+INT bit        counter          signal
+=============  ===============  ======================================
+LOCK_GAINED                     ``dec_lock_gained``
+LOCK_LOST      CNT_LOCK_LOSS    ``dec_lock_lost``
+MISSING        CNT_MISSING      ``ing_missing``
+OVERFLOW       CNT_DROPPED      ``dec_drop``
+PPS                             ``ing_pps_event``
+SLIP           CNT_SLIP_POS     ``dec_slip`` with ``dec_slip_neg`` low
+SLIP           CNT_SLIP_NEG     ``dec_slip`` with ``dec_slip_neg`` high
+FADE_START     CNT_FADE         ``agc_fade_start``
+FADE_END                        ``agc_fade_end``
+DQ_EVENT       CNT_LATE         ``dop_late``
+DQ_EVENT                        a refused push, at the edge that completes the write
+=============  ===============  ======================================
 
 Counters
 --------
@@ -216,8 +292,9 @@ counter.
 
 The block counter and the PPS capture are read low half first. A read of ``BLK_LO``
 returns bits [31:0] and copies bits [47:32] of the same value into the snapshot that
-``BLK_HI`` returns, so the two reads form one value. ``PPS_LO`` and ``PPS_HI`` work the
-same way.
+``BLK_HI`` returns, so the two reads form one value. The snapshot is loaded at the edge
+that completes the ``BLK_LO`` read and holds until the next one. ``PPS_LO`` and
+``PPS_HI`` work the same way, and both snapshots reset to 0.
 
 The block counter starts at 0 in the first cycle after reset and counts every clock. The
 block index of a beat is the counter value in the cycle when the beat is on ``s_axis``.
@@ -230,17 +307,42 @@ block counter value of the cycle two clocks after the first cycle in which ``pps
 high at a clock edge, and ``INT_STATUS.PPS`` is raised. A capture is taken only on a
 rising edge.
 
+Doppler segments
+----------------
+
+Firmware queues up to eight segments, each a start block, a frequency and a rate, in the
+order of their start blocks. It writes DQ_START_LO, DQ_START_HI, DQ_FREQ and DQ_RATE and
+then ``CMD.DQ_PUSH``. The segment at the head of the queue is applied in the block whose
+index equals its start, and from that block on the NCO removes
+``f_eph(n) = F + R (n - S)`` on top of the loop's own frequency. A head whose start has
+already passed is applied at once from its start frequency, counted in ``CNT_LATE`` and
+raises ``INT_STATUS.DQ_EVENT``. After the last segment the ramp goes on with the last
+rate. Before the first segment f_eph is 0.
+
+A push to a full queue is refused: the write completes with ``pslverr``, has no other
+effect, sets ``STATUS.DQ_ERROR`` until ``CMD.ERR_CLEAR`` and raises
+``INT_STATUS.DQ_EVENT``, both at the edge that completes the write. The queue counts as
+full when ``STATUS.DQ_FULL`` reads 1 in the access cycle, so a head applied at the
+completing edge does not make room for that push. ``CMD.DQ_FLUSH`` empties the queue and leaves the active segment
+ramping. A write with both DQ_FLUSH and DQ_PUSH flushes first and then pushes. Neither
+the queue nor f_eph is affected by ENABLE, REACQUIRE or a commit.
+
 Requests that meet
 ------------------
 
 ==========================================================  ============================================
 case                                                        outcome
 ==========================================================  ============================================
-shadow write or COMMIT while a commit is in flight          held by wait states until the commit ends
+shadow or CMD write while a commit is in flight             held by wait states until the commit ends
 W1C of an INT_STATUS bit in the cycle its event recurs      the bit stays set
 counter read in the cycle it increments                     the read returns the old value, the increment is kept
 CNT_CLEAR in the cycle a counter increments                 the counter reads 0 afterwards
 ENABLE cleared with a commit in flight                      the commit completes, the loop goes to IDLE
 OVF_CLEAR in the cycle of a new overflow                    the flag stays set
 REACQUIRE and ENABLE cleared in one block                   ENABLE wins, the state is IDLE
+PUSH to a full queue                                        refused with pslverr, DQ_ERROR and DQ_EVENT
+FLUSH in the block where the head is applied                the head is applied, the rest is emptied
+a segment start and a COMMIT's block B in one block         both act from that block on
+a segment start and a gear shift in one block               both act, independently
+FLL hand-off, fade, reacquire cause and ENABLE in one step  ENABLE, then reacquire, then fade; the hand-off waits
 ==========================================================  ============================================

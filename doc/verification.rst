@@ -82,6 +82,48 @@ when its feature lands.
 * A forced pi phase jump costing exactly one decoded bit, counter saturation, PPS
   capture value and delay.
 
+Formal proofs
+-------------
+
+The output buffer and the register block are also checked with SymbiYosys (``make
+formal``). Each harness in ``dv/formal`` drives its unit's inputs freely after a reset at
+the start, keeps a small reference of what ``interface.rst`` promises and asserts at every
+clock that the unit agrees with it. The same properties run in every simulation as
+concurrent assertions, from ``lcr_obuf_props`` and ``lcr_csr_props`` beside the designers'
+checkers.
+
+==========  ===========  =============  ==================================================
+unit        size         mode           depth
+==========  ===========  =============  ==================================================
+lcr_obuf    LANES = 8    bounded        20 clocks from reset
+lcr_csr                  k-induction    12 clocks, so the proof holds for every reachable
+                                        state
+==========  ===========  =============  ==================================================
+
+For the output buffer the harness writes a tag into every beat: the beat's number among
+the kept beats, a poison bit on a beat that a full, undrained buffer must drop, and
+whether ``gap_out`` is expected on it. Every beat presented must carry the next number
+(the upper half the one after) and the ``gap_out`` of its tag, so a lost, repeated,
+reordered, corrupted or wrongly kept beat fails. The proof also covers the count (never
+above 8), ``tvalid`` low in reset, one or two beats presented as the count and the stall
+rule require, stable ``tdata``, ``tuser`` and ``tkeep`` under backpressure, ``dec_drop``
+after every drop, and the sticky overflow. Two progress bounds are proved. With
+``tready`` high for five clocks in a row, every beat written before them has left (four
+are not enough, because the transfer that ends a stall may take a single beat). The count
+never exceeds a stall debt plus one, where the debt grows by one for each clock with
+``tready`` low and shrinks by one for each later clock with ``tready`` high. The proof is
+bounded because the beats held inside the buffer are not visible at the ports, and 20
+clocks cover a fill from empty, a drop and a full drain.
+
+For the register block the APB master is assumed legal. The proof covers the commit
+request in the clock after a COMMIT write and never otherwise, COMMIT_BUSY for exactly 8
+clocks, no COMMIT while busy, shadow and CMD writes held while busy and completing after
+at most 8 wait states, no other wait states, ``pslverr`` exactly on unmapped accesses and
+read-only writes, the REACQUIRE and OVF_CLEAR pulses, INT_STATUS and INT_ENABLE with an
+event winning over a W1C of its bit, ``irq``, and the five counters against a saturating
+reference cleared by CNT_CLEAR. Because the proof is inductive, this includes counters
+at 0xFFFFFFFF, which no simulation reaches.
+
 Assertions
 ----------
 

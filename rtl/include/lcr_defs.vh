@@ -91,3 +91,22 @@ localparam [1:0] LCR_GEAR_FORCE_TRK = 2'd2;
 
 // block counter
 localparam integer LCR_BLK_W = 48;
+
+// FLL
+localparam integer LCR_FLL_SMP_W = 6;       // reduced samples, LSB 2^-2
+localparam integer LCR_FLL_PAIR_W = 13;     // pair product, kept whole
+localparam integer LCR_FLL_ACC_W = 40;      // window sums
+localparam integer LCR_FLL_CORDIC_W = 24;
+localparam integer LCR_FLL_CORDIC_STEPS = 16;
+localparam integer LCR_FLL_ANGLE_W = 25;    // angle, LSB 2^-24 cycles
+localparam integer LCR_FLL_SOLVE_CLOCKS = 20;
+localparam integer LCR_FLL_GUARD_CLOCKS = 6;
+
+// Doppler queue
+localparam integer LCR_DQ_DEPTH = 8;
+localparam integer LCR_DQ_CNT_W = 4;
+localparam integer LCR_EPH_ACC_W = 52;      // ramp accumulator, LSB 2^-52
+localparam integer LCR_EPH_FRAC = 20;
+
+// fade detector
+localparam integer LCR_FADE_W = 18;         // log2 power, LSB 2^-10

@@ -142,3 +142,26 @@ localparam [31:0] LCR_RST_AGC_TARGET = 32'h0000_0440;  // 17.0: 32 lanes at unit
 localparam [31:0] LCR_RST_AGC_LOOP = 32'h0040_3062;    // settle 64, tol 48, mu 6 and 2
 localparam [31:0] LCR_RST_LOCK_CFG = 32'h0040_8068;    // off 0.25, on 0.5, slip 6, lock 8
 localparam [31:0] LCR_RST_DECIDE_CFG = 32'h0000_0080;  // scale 128, threshold 0
+
+// FADE_CFG, FADE_EXIT, HOLD_CFG
+localparam integer LCR_FADE_DEPTH_LSB = 0;       // 8 bits
+localparam integer LCR_FADE_HYST_LSB = 8;        // 8 bits
+localparam integer LCR_FADE_AVG_SH_LSB = 16;     // 4 bits
+localparam integer LCR_FADE_REF_SH_LSB = 20;     // 4 bits
+localparam integer LCR_FADE_EXIT_N_LSB = 0;      // 16 bits
+localparam integer LCR_GRACE_LSB = 16;           // 16 bits
+localparam integer LCR_HOLD_LIMIT_W = 24;
+
+// FLL_CFG
+localparam integer LCR_FLL_WIN_FIRST_LSB = 0;    // 4 bits
+localparam integer LCR_FLL_WIN_LSB = 4;          // 4 bits
+localparam integer LCR_FLL_GAIN_SH_LSB = 8;      // 4 bits
+localparam integer LCR_FLL_HANDOFF_N_LSB = 12;   // 4 bits
+localparam integer LCR_FLL_GATE_LSB = 16;        // 8 bits
+
+localparam [31:0] LCR_RST_FADE_CFG = 32'h00C3_1580;   // depth 6 dB, hysteresis 1 dB
+localparam [31:0] LCR_RST_FADE_EXIT = 32'h0100_0010;  // grace 256, exit after 16
+localparam [31:0] LCR_RST_HOLD_CFG = 32'h0010_0000;   // 2^20 slots
+localparam [31:0] LCR_RST_FLL_CFG = 32'h0040_21EC;    // gate 0.25, 2 windows, g 1, 2^14, first 2^12
+localparam [31:0] LCR_RST_FLL_THRESH = 32'h0015_5555; // 1 MHz
+localparam [31:0] LCR_RST_FREQ_CLAMP = 32'h2155_5555; // 400 MHz
