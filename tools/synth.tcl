@@ -26,6 +26,10 @@ if {$lanes ne ""} {
   read_rtl -top $top -include rtl/include {*}$files
 }
 read_sdc $sdc
+
+# The rotated samples feed the detector, the decisions and the FLL in every lane, so the
+# registers that fan out widely are copied and their readers shared out.
+set_register_copies -max_fanout 6
 synthesize -goal balanced -check
 
 file mkdir $report_dir
