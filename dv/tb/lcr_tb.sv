@@ -366,6 +366,13 @@ module lcr_tb;
       "reset": test_reset();
       "pullin": test_pullin();
       "variance": test_variance();
+      "pijump": test_pijump();
+      "acquire": test_acquire();
+      "doppler": test_doppler();
+      "handoff": test_handoff();
+      "clamp": test_clamp();
+      "fade": test_fade();
+      "misc": test_misc();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -375,5 +382,6 @@ module lcr_tb;
   end
 
   `include "lcr_tb_tests.svh"
+  `include "lcr_tb_tests_units.svh"
 
 endmodule

@@ -48,6 +48,24 @@ module lcr_tb_compare
   int width[SCALARS];
   logic [31:0] observed[SCALARS];
 
+  // FLL, Doppler, fade and holdover boundaries, with model ids from the model header
+  localparam int UNIT_SCALARS = 19;
+  localparam string UNIT_NAME[UNIT_SCALARS] = '{
+      "dop_f_eph", "dop_applied", "dop_late", "dop_count", "dop_full", "dop_empty", "fll_f_fll",
+      "fll_handoff_req", "fll_handoff_step", "fll_estimate", "fll_update", "pll_handoff_ack",
+      "pll_hold", "pll_stale", "pll_agc_restart", "pll_fll_restart", "agc_fade",
+      "agc_fade_start", "agc_fade_end"
+  };
+  localparam int UNIT_WIDTH[UNIT_SCALARS] = '{
+      32, 1, 1, 4, 1, 1, 32, 1, 32, 32, 1, 1, 1, 1, 1, 1, 1, 1, 1
+  };
+
+  int unit_id[UNIT_SCALARS];
+  logic [31:0] unit_observed[UNIT_SCALARS];
+
+  import "DPI-C" function int lcr_tb_model_unit_count();
+  import "DPI-C" function int lcr_tb_model_unit_id(input int k);
+
   initial begin
     name = '{
         "ing_valid_s1", "ing_first_s1", "ing_gap_s1", "ing_commit_s1", "ing_blk_s1[31:0]",
@@ -71,8 +89,57 @@ module lcr_tb_compare
                lcr_tb_model_obs_count(), SCALARS);
       model = lcr_tb_model_new(LANES);
       if (model == null) $fatal(1, "model cannot be built for %0d lanes", LANES);
+      if (lcr_tb_model_unit_count() != UNIT_SCALARS)
+        $fatal(1, "model names %0d unit signals, the testbench compares %0d",
+               lcr_tb_model_unit_count(), UNIT_SCALARS);
+      foreach (unit_id[k]) unit_id[k] = lcr_tb_model_unit_id(k);
     end
   end
+
+  function automatic void gather_units();
+    unit_observed[0] = lcr_tb.dut.dop_f_eph;
+    unit_observed[1] = lcr_tb.dut.dop_applied;
+    unit_observed[2] = lcr_tb.dut.dop_late;
+    unit_observed[3] = 32'(lcr_tb.dut.dop_count);
+    unit_observed[4] = lcr_tb.dut.dop_full;
+    unit_observed[5] = lcr_tb.dut.dop_empty;
+    unit_observed[6] = lcr_tb.dut.fll_f_fll;
+    unit_observed[7] = lcr_tb.dut.fll_handoff_req;
+    unit_observed[8] = lcr_tb.dut.fll_handoff_step;
+    unit_observed[9] = lcr_tb.dut.fll_estimate;
+    unit_observed[10] = lcr_tb.dut.fll_update;
+    unit_observed[11] = lcr_tb.dut.pll_handoff_ack;
+    unit_observed[12] = lcr_tb.dut.pll_hold;
+    unit_observed[13] = lcr_tb.dut.pll_stale;
+    unit_observed[14] = lcr_tb.dut.pll_agc_restart;
+    unit_observed[15] = lcr_tb.dut.pll_fll_restart;
+    unit_observed[16] = lcr_tb.dut.agc_fade;
+    unit_observed[17] = lcr_tb.dut.agc_fade_start;
+    unit_observed[18] = lcr_tb.dut.agc_fade_end;
+  endfunction
+
+  function automatic int compare_units();
+    int count = 0;
+    gather_units();
+    for (int k = 0; k < UNIT_SCALARS; k++) begin
+      bit [31:0] expected = low_bits(lcr_tb_model_scalar(model, unit_id[k]), UNIT_WIDTH[k]);
+      logic [31:0] seen = UNIT_WIDTH[k] >= 32 ? unit_observed[k]
+                        : unit_observed[k] & ((32'h1 << UNIT_WIDTH[k]) - 1);
+      if (seen !== expected) begin
+        differ(UNIT_NAME[k], $sformatf("0x%0h", expected), $sformatf("0x%0h", seen));
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // value of a unit signal as the model has it in this cycle, -1 when the model is off
+  function automatic longint model_unit(string signal);
+    if (!enabled) return -1;
+    foreach (UNIT_NAME[k])
+      if (UNIT_NAME[k] == signal) return longint'(unsigned'(lcr_tb_model_scalar(model, unit_id[k])));
+    return -1;
+  endfunction
 
   function automatic void gather();
     observed[0] = lcr_tb.dut.ing_valid_s1;
@@ -241,7 +308,7 @@ module lcr_tb_compare
                           s_axis_tdata, int'(m_axis_tready === 1'b1), int'(psel === 1'b1),
                           int'(penable === 1'b1), int'(pwrite === 1'b1), int'(paddr),
                           int'(pwdata), int'(pstrb), int'(pprot), int'(pps === 1'b1));
-      count = compare_ports() + compare_scalars();
+      count = compare_ports() + compare_scalars() + compare_units();
       if (lcr_tb_model_scalar(model, ID_ING_VALID) != 0)
         count += compare_slot(0, "ing_data_s1", SMP_W'(lcr_tb.dut.ing_data_s1));
       if (lcr_tb_model_scalar(model, ID_AGC_VALID) != 0)

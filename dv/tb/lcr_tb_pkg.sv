@@ -14,6 +14,8 @@ package lcr_tb_pkg;
   localparam realtime SAMPLE_DELAY = 9ns;
 
   localparam real SYMBOL_RATE = 3.072e9;
+  localparam real BLOCK_RATE = SYMBOL_RATE / LANES;
+  localparam real FREQ_LSB_HZ = SYMBOL_RATE / 4294967296.0;
   localparam real PI = 3.141592653589793;
   localparam real XI = 0.7071067811865476;
 
@@ -43,6 +45,9 @@ package lcr_tb_pkg;
     R_CNT_MISSING, R_CNT_DROPPED, R_CNT_SLIP_POS, R_CNT_SLIP_NEG, R_CNT_LOCK_LOSS,
     R_BLK_LO, R_BLK_HI, R_PPS_LO, R_PPS_HI,
     R_OBS_FREQ, R_OBS_NU, R_OBS_GAIN, R_OBS_PHASE,
+    R_FADE_CFG, R_FADE_EXIT, R_HOLD_CFG, R_FLL_CFG, R_FLL_THRESH, R_FREQ_CLAMP,
+    R_DQ_START_LO, R_DQ_START_HI, R_DQ_FREQ, R_DQ_RATE, R_CNT_FADE, R_CNT_LATE,
+    R_OBS_FFLL, R_OBS_FEPH,
     R_COUNT
   } reg_e;
 
@@ -53,8 +58,18 @@ package lcr_tb_pkg;
     F_STATUS_OVERFLOW, F_INT_LOCK_GAINED, F_INT_LOCK_LOST, F_INT_MISSING,
     F_INT_OVERFLOW, F_INT_PPS, F_INT_COMMIT_DONE, F_INT_SLIP, F_INT_ALL,
     F_LOOP_GEAR, F_LOOP_FLL_DISABLE, F_DECIDE_SOFT_SCALE, F_LOCK_ON, F_LOCK_OFF,
-    F_LOCK_SLIP_SH, F_AGC_MU_TRK, F_AGC_TOL
+    F_LOCK_SLIP_SH, F_AGC_MU_TRK, F_AGC_TOL,
+    F_CMD_DQ_PUSH, F_CMD_DQ_FLUSH, F_CMD_ERR_CLEAR,
+    F_STATUS_HOLDOVER, F_STATUS_FADE, F_STATUS_STALE, F_STATUS_DQ_FULL,
+    F_STATUS_DQ_EMPTY, F_STATUS_DQ_COUNT, F_STATUS_DQ_ERROR,
+    F_INT_FADE_START, F_INT_FADE_END, F_INT_DQ_EVENT,
+    F_FADE_DEPTH, F_FADE_HYST, F_FADE_AVG_SH, F_FADE_REF_SH,
+    F_FADE_EXIT_N, F_GRACE, F_HOLD_LIMIT,
+    F_FLL_WIN_FIRST, F_FLL_WIN, F_FLL_GAIN_SH, F_FLL_HANDOFF_N, F_FLL_GATE
   } field_e;
+
+  // first register that came with the FLL, Doppler and fade units
+  localparam reg_e R_UNITS_FIRST = R_FADE_CFG;
 
   // one input beat taken by the block
   typedef struct {
@@ -92,8 +107,14 @@ package lcr_tb_pkg;
       input int lanes, input real esn0_db, input real freq_hz, input int seed, input int noise);
   import "DPI-C" function int lcr_tb_stream_beat(input chandle handle, output bit [IN_W-1:0] tdata);
   import "DPI-C" function int lcr_tb_stream_bits(input chandle handle, input int seq);
-  import "DPI-C" function void lcr_tb_stream_add_phase_jump(
+  import "DPI-C" function int lcr_tb_stream_add_phase_jump(
       input chandle handle, input longint symbol, input real cycles);
+  import "DPI-C" function int lcr_tb_stream_add_rate(
+      input chandle handle, input longint symbol, input real rate_hz_s);
+  import "DPI-C" function int lcr_tb_stream_add_fade(
+      input chandle handle, input longint start, input real depth_db, input longint onset,
+      input longint duration, input longint recovery);
+  import "DPI-C" function real lcr_tb_stream_frequency(input chandle handle);
   import "DPI-C" function real lcr_tb_stream_phase(
       input chandle handle, input int seq, input int theta, input int freq, input int accumulate);
   import "DPI-C" function void lcr_tb_stream_clear_stats(input chandle handle);
@@ -144,6 +165,17 @@ package lcr_tb_pkg;
       ST_HOLDOVER: return "HOLDOVER";
       default: return "?";
     endcase
+  endfunction
+
+  // frequency in cycles per symbol, LSB 2^-32
+  function automatic int freq_code(real hz);
+    return int'($rtoi(hz / FREQ_LSB_HZ + (hz < 0.0 ? -0.5 : 0.5)));
+  endfunction
+
+  // ramp rate in cycles per symbol per block, LSB 2^-52
+  function automatic int rate_code(real hz_per_s);
+    real per_block = hz_per_s / BLOCK_RATE / SYMBOL_RATE * 4503599627370496.0;
+    return int'($rtoi(per_block + (per_block < 0.0 ? -0.5 : 0.5)));
   endfunction
 
   function automatic real magnitude(real x);

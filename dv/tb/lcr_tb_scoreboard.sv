@@ -31,6 +31,7 @@ module lcr_tb_scoreboard
   // knobs
   bit identity;
   bit count_errors;
+  bit record_errors;
 
   // results
   int errors;
@@ -43,6 +44,10 @@ module lcr_tb_scoreboard
   longint first_locked_cycle = -1;
   int soft_sum[longint];
   bit [31:0] status_seen;
+  longint error_seq[$];
+  int error_lane[$];
+  longint holdover_beats;
+  longint holdover_unerased;
 
   function automatic void clear_latency();
     latency_min = 1 << 30;
@@ -157,6 +162,10 @@ module lcr_tb_scoreboard
         soft_sum.delete(oldest);
       end
       status_seen |= 32'(status);
+      if (status[TU_HOLDOVER] === 1'b1) begin
+        holdover_beats++;
+        if (erased !== '1) holdover_unerased++;
+      end
       if (status[TU_LOCKED] === 1'b1 && first_locked_cycle < 0) first_locked_cycle = cycle;
       if (count_errors && first_locked_cycle >= 0) count_bit_errors(beat, bits, erased);
     end
@@ -182,7 +191,13 @@ module lcr_tb_scoreboard
     for (int k = 0; k < LANES; k++) begin
       if (erased[k] === 1'b0) begin
         bits_checked++;
-        if (bits[k] !== beat.bits[k]) bit_errors++;
+        if (bits[k] !== beat.bits[k]) begin
+          bit_errors++;
+          if (record_errors) begin
+            error_seq.push_back(beat.seq);
+            error_lane.push_back(k);
+          end
+        end
       end
     end
   endfunction

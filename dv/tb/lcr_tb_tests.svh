@@ -16,7 +16,7 @@
     commit();
     open_stream(df_mhz, esn0_db);
     enable_block();
-    wait_state(ST_PLL_ACQ, 20000, "AGC");
+    wait_settled(20000);
     settled_cycle = cycle;
     wait_lock(40000, "smoke");
     lock_cycle = cycle;
@@ -179,8 +179,8 @@
     // pslverr for an unmapped address, a reserved unit's register and a read-only register
     apb.access(1'b0, 12'h200, 32'h0, 4'h0, value);
     check(apb.error, "no pslverr for a read of 0x200");
-    apb.access(1'b1, 12'h054, 32'h1, 4'hf, value);
-    check(apb.error, "no pslverr for a write to the reserved 0x054");
+    apb.access(1'b1, 12'h070, 32'h1, 4'hf, value);
+    check(apb.error, "no pslverr for a write to the reserved 0x070");
     apb.access(1'b1, addr(R_ID), 32'h0, 4'hf, value);
     check(apb.error, "no pslverr for a write to ID");
     read(R_ID, value);
@@ -197,8 +197,8 @@
     check((value & mask(F_INT_MISSING)) != 0, "INT_STATUS.MISSING clear after a missing beat");
     found = 1'b0;
     for (longint c = missing_cycle; c <= missing_cycle + 12; c++)
-      if (state_trace.exists(c) && state_trace[c] == ST_PLL_ACQ) found = 1'b1;
-    check(found, "no return to PLL_ACQ after a missing beat");
+      if (state_trace.exists(c) && state_trace[c] == ST_FLL) found = 1'b1;
+    check(found, "no return to FLL after a missing beat");
     check(scoreboard.status_seen[TU_GAP_IN], "no beat carried gap_in");
 
     // edge at which a missing beat sets INT_STATUS.MISSING, seen through irq
@@ -310,14 +310,16 @@
     tick(12);
     found = 1'b0;
     for (longint c = e; c <= e + 10; c++)
-      if (state_trace.exists(c) && state_trace[c] == ST_PLL_ACQ) found = 1'b1;
-    check(found, "no PLL_ACQ after REACQUIRE");
+      if (state_trace.exists(c) && state_trace[c] == ST_FLL) found = 1'b1;
+    check(found, "no FLL after REACQUIRE");
     f_after = nco_freq_hz();
     check(magnitude(f_after - f_before) < 0.02 * magnitude(df_mhz * 1.0e6) + 20.0e3,
           $sformatf("NCO frequency %.0f Hz before REACQUIRE and %.0f Hz after", f_before,
                     f_after));
 
     // gear shift PLL_ACQ to TRACK with the carrier phase followed throughout
+    wait_state(ST_PLL_ACQ, 40000, "hand-off after REACQUIRE");
+    wait_lock(40000, "lock after REACQUIRE");
     phase_monitor = 1'b1;
     tick(8);
     lcr_tb_stream_clear_stats(stream);
@@ -337,20 +339,27 @@
 
   // Reset in mid-traffic
 
+  // The Doppler queue is empty after reset, so STATUS.DQ_EMPTY reads 1 although the
+  // register table gives STATUS a reset value of 0.
+  function automatic bit [31:0] status_after_reset();
+    return lcr_tb_reg_reset(int'(R_STATUS)) | mask(F_STATUS_DQ_EMPTY);
+  endfunction
+
   task automatic check_reset_values(input string when);
-    reg_e ids[] = '{
+    reg_e ids[$] = '{
         R_ID, R_CTRL, R_STATUS, R_INT_STATUS, R_INT_ENABLE, R_LOOP_CFG, R_KP_ACQ, R_KI_ACQ,
         R_KP_TRK, R_KI_TRK, R_COMP, R_GEAR_DWELL, R_ACQ_TIMEOUT, R_UNLOCK_N, R_AGC_TARGET,
         R_AGC_LOOP, R_LOCK_CFG, R_DECIDE_CFG, R_CNT_MISSING, R_CNT_DROPPED, R_CNT_SLIP_POS,
         R_CNT_SLIP_NEG, R_CNT_LOCK_LOSS, R_PPS_LO, R_PPS_HI, R_OBS_FREQ, R_OBS_NU, R_OBS_GAIN,
         R_OBS_PHASE
     };
-    bit [31:0] value;
+    bit [31:0] value, expected;
+    for (int id = int'(R_UNITS_FIRST); id < int'(R_COUNT); id++) ids.push_back(reg_e'(id));
     foreach (ids[k]) begin
       read(ids[k], value);
-      check(value == lcr_tb_reg_reset(int'(ids[k])),
-            $sformatf("%s: %s reads 0x%08h, reset value 0x%08h", when, ids[k].name(), value,
-                      lcr_tb_reg_reset(int'(ids[k]))));
+      expected = ids[k] == R_STATUS ? status_after_reset() : lcr_tb_reg_reset(int'(ids[k]));
+      check(value == expected, $sformatf("%s: %s reads 0x%08h, reset value 0x%08h", when,
+                                         ids[k].name(), value, expected));
     end
   endtask
 
@@ -423,7 +432,7 @@
           $sformatf("access across the end of reset: ID 0x%08h, %0d wait states, done at k+%0d",
                     id_value, waits_spanning, apb.done_cycle - k));
     read(R_STATUS, value);
-    check(value == 0, $sformatf("STATUS 0x%08h after reset", value));
+    check(value == status_after_reset(), $sformatf("STATUS 0x%08h after reset", value));
     read(R_CNT_MISSING, value);
     check(value == 0, "beats in reset or with ENABLE clear counted as missing");
 

@@ -5,10 +5,11 @@ TB_BUILD := build/tb
 TB_FILELIST := $(TB_DIR)/lcr_tb.f
 TB_TOP := lcr_tb
 TB_DUT := lcr_top
-TB_FX_SRCS := $(addprefix dv/model/lcr_fx_,ingress.c agc.c nco_rot.c pll.c decide.c csr.c top.c)
+TB_FX_SRCS := $(addprefix dv/model/lcr_fx_,ingress.c agc.c doppler.c nco_rot.c fll.c pll.c decide.c csr.c top.c)
 TB_MODEL_SRCS := $(addprefix dv/model/,lcr_rng.c lcr_channel.c lcr_coeffs.c) \
   $(or $(FX_SRCS),$(TB_FX_SRCS))
-TB_C_SOURCES := -I sw -I dv/model $(TB_DIR)/lcr_tb_dpi.c $(TB_MODEL_SRCS)
+TB_C_SOURCES := -I sw -I dv/model $(TB_DIR)/lcr_tb_dpi.c $(TB_DIR)/lcr_tb_dpi_units.c \
+  $(TB_MODEL_SRCS)
 
 TEST ?= smoke
 SEED ?= 1
@@ -30,9 +31,17 @@ TB_COMMAND = $(if $(XINIT),\
 #   variance: the loop error decorrelates in about 1 / (2 BLT) symbols, so 2^20 symbols
 #     hold at least 1000 independent samples and the estimate spreads by about 0.2 dB,
 #     a fifth of the 1 dB window;
-#   variance at -5 dB: lock must hold over 2^22 symbols, slips are reported.
+#   variance at -5 dB: lock must hold over 2^22 symbols, slips are reported;
+#   acquire: lock within 2^18 symbols of AGC settling from either end of the range, every
+#     cycle equal to the model (the 20-seed sweep runs without the model);
+#   doppler, handoff, clamp and misc: directed, exact to the edge, no statistics;
+#   fade: decoded bit errors after each recovery within the smoke bound at the faded
+#     Es/N0, lock losses counted exactly;
+#   pijump: at 20 dB the coherent DBPSK rate is below 1e-40, so over 2^17 bits any error
+#     besides the jump's own is a fault.
 TB_TESTS := smoke_1 xinit_2 latency_1 errors_1 reset_1 pullin_5 pullin_10 \
-  variance_1 variance_2 variance_3 variance_4 variance_5
+  variance_1 variance_2 variance_3 variance_4 variance_5 \
+  acquire_3 acquire_4 doppler_1 handoff_1 clamp_1 fade_11 pijump_1 misc_1
 TB_RUN_smoke_1 := TEST=smoke SEED=1 NSYM=131072
 TB_RUN_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1
 TB_RUN_latency_1 := TEST=latency SEED=1 NSYM=640000
@@ -45,8 +54,21 @@ TB_RUN_variance_2 := TEST=variance SEED=2 BLT=0.0005 ESN0_DB=10 NSYM=1048576
 TB_RUN_variance_3 := TEST=variance SEED=3 BLT=0.001 ESN0_DB=0 NSYM=1048576
 TB_RUN_variance_4 := TEST=variance SEED=4 BLT=0.0005 ESN0_DB=0 NSYM=1048576
 TB_RUN_variance_5 := TEST=variance SEED=5 BLT=0.0005 ESN0_DB=-5 NSYM=4194304
+TB_RUN_acquire_3 := TEST=acquire SEED=3 DF_MHZ=300 ESN0_DB=10
+TB_RUN_acquire_4 := TEST=acquire SEED=4 DF_MHZ=-300 ESN0_DB=10
+TB_RUN_doppler_1 := TEST=doppler SEED=1
+TB_RUN_handoff_1 := TEST=handoff SEED=1
+TB_RUN_clamp_1 := TEST=clamp SEED=1
+TB_RUN_fade_11 := TEST=fade SEED=11 ESN0_DB=6
+TB_RUN_pijump_1 := TEST=pijump SEED=1
+TB_RUN_misc_1 := TEST=misc SEED=1
 
-.PHONY: sim test-top
+# Acquisition sweep of Target 2: 20 seeds with offsets spread evenly over -300 to +300 MHz
+# at 10 dB. It runs without the model, which the acquire runs above compare.
+SWEEP_SEEDS := $(shell seq 1 20)
+sweep_offset = $(shell awk 'BEGIN { printf "%.2f", -300 + 600 * ($(1) - 1) / 19 }')
+
+.PHONY: sim test-top acquire-sweep
 
 # A run passes only with a zero exit and a PASS line in its log.
 sim:
@@ -61,5 +83,25 @@ test-top:
 	$(foreach run,$(TB_TESTS),\
 	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sim $(TB_RUN_$(run)); then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); fi;) \
+	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) acquire-sweep; then pass=$$((pass + 1)); \
+	else fail=$$((fail + 1)); fi; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
+
+# Each run prints one ACQUIRE line. A run that lacks it, fails a check or exits with an
+# error counts against the sweep.
+acquire-sweep:
+	@mkdir -p $(TB_BUILD)
+	@rm -f $(TB_BUILD)/sweep.txt; misses=0; \
+	$(foreach s,$(SWEEP_SEEDS),\
+	  log=$(TB_BUILD)/sweep_$(s).log; \
+	  $(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(s),+TEST=acquire +SEED=$(s) +DF_MHZ=$(call sweep_offset,$(s)) +ESN0_DB=10 +NOMODEL) > $$log 2>&1; \
+	  status=$$?; line=$$(grep -m1 '^ACQUIRE' $$log); \
+	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $$log || [ -z "$$line" ]; then \
+	    misses=$$((misses + 1)); \
+	    echo "failed: seed $(s), $(call sweep_offset,$(s)) MHz, exit status $$status: $${line:-no result}, log in $$log"; \
+	  else echo "$$line" >> $(TB_BUILD)/sweep.txt; fi;) \
+	worst=$$(sort -t' ' -k8,8n $(TB_BUILD)/sweep.txt 2>/dev/null | tail -n 1); \
+	echo "acquisition sweep, model compare off (+NOMODEL): $$((20 - misses)) of 20 seeds passed, each locking within 2^18 symbols"; \
+	echo "worst case: $${worst:-none}"; \
+	[ $$misses -eq 0 ]
