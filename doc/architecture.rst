@@ -442,9 +442,9 @@ slow fade closely enough that its error never reaches the depth. All levels are 
 power units with 10 fraction bits (``16 L`` for a value of L):
 
 * short average ``FA <= FA + ((16 L - FA) >>> FADE_AVG_SH)`` on every valid slot;
-* reference ``REF``, taken as ``REF <= FA`` when the AGC settled flag rises and when the
-  lock flag rises, and otherwise following ``REF <= REF + ((FA - REF) >>> FADE_REF_SH)``
-  on valid slots outside a fade;
+* reference ``REF``, taken as ``REF <= FA`` when the AGC settled flag rises while no
+  reference is valid and when the lock flag rises, and otherwise following
+  ``REF <= REF + ((FA - REF) >>> FADE_REF_SH)`` on valid slots outside a fade;
 * the reference is valid from the first time it is taken until the state is IDLE or the
   AGC restart arrives, and the detector acts only while it is valid;
 * a fade starts when ``FA < REF - 16 DEPTH`` and ends after ``FADE_EXIT_N`` consecutive
@@ -454,7 +454,10 @@ FA and REF are 18 bits signed. At an edge with a valid slot the new FA is formed
 a take sets REF to that new FA, the slow tracking also uses the new FA, and the fade
 compares use the new FA against REF as it was before the edge and the reference-valid
 flag as it was before the edge. A take happens at the edge where the settled register
-rises and at an edge that sees the lock-gained pulse of lcr_decide. The fade flag is a
+rises while no reference is valid and at an edge that sees the lock-gained pulse of
+lcr_decide. The settled flag can fall and rise again in the middle of a slow fade, so a
+settle with a valid reference must not take it again, or the reference would follow the
+fade down and the fade would never be seen. The fade flag is a
 register written at edge 4, and its rising and falling edges are one-clock events
 (``agc_fade_start``, ``agc_fade_end``). The AGC restart clears the fade flag without a
 fade-end event. DEPTH and

@@ -158,7 +158,7 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         agc->settle_count = count;
         agc->settled = count >= settle_n;
 
-        take = (agc->settled && !cur->settled) || fx->cur.dec.lock_gained;
+        take = (agc->settled && !cur->settled && !cur->ref_valid) || fx->cur.dec.lock_gained;
         lcr_fx_fade_step(agc, cur, valid, valid ? lcr_fx_agc_log2(cur->power) : 0,
                          cfg[LCR_FX_CFG_FADE], cfg[LCR_FX_CFG_FADE_EXIT], take);
         if (state == LCR_FX_ST_IDLE || restart) {

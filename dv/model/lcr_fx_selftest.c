@@ -1092,6 +1092,7 @@ static void test_fade(void)
     apb(1, 0x028, 0, NULL, NULL);
     apb(1, 0x040, 4, NULL, NULL);
     apb(1, 0x04C, 0x00408061u, NULL, NULL);
+    apb(1, 0x054, 0x00C31580u, NULL, NULL);
     apb(1, 0x058, (20u << 16) | 16u, NULL, NULL);
     apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
     for (n = 0; n < 10; n++)

@@ -159,7 +159,7 @@ localparam integer LCR_FLL_GAIN_SH_LSB = 8;      // 4 bits
 localparam integer LCR_FLL_HANDOFF_N_LSB = 12;   // 4 bits
 localparam integer LCR_FLL_GATE_LSB = 16;        // 8 bits
 
-localparam [31:0] LCR_RST_FADE_CFG = 32'h00C3_1580;   // depth 6 dB, hysteresis 1 dB
+localparam [31:0] LCR_RST_FADE_CFG = 32'h00F3_1555;   // depth 4 dB, hysteresis 1 dB, reference 2^15
 localparam [31:0] LCR_RST_FADE_EXIT = 32'h0100_0010;  // grace 256, exit after 16
 localparam [31:0] LCR_RST_HOLD_CFG = 32'h0010_0000;   // 2^20 slots
 localparam [31:0] LCR_RST_FLL_CFG = 32'h0040_21EC;    // gate 0.25, 2 windows, g 1, 2^14, first 2^12
