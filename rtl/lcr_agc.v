@@ -1,7 +1,8 @@
 // Automatic gain control in the log domain. The gain G (amplitude 2^G) is applied to
 // every lane as a table mantissa multiply at edge 2 and a rounding shift with
-// saturation at edge 3. In parallel we sum the raw lane powers at edge 3 and, at
-// edge 4, move G toward the target by the log2 error and count settled slots.
+// saturation at edge 3. At edge 4 we move G toward the target by the log2 error of the
+// raw block power, count settled slots, and flag fades by comparing a short average of
+// that log power with a slow reference. Holdover freezes G and the settled count.
 
 module lcr_agc #(
     parameter LANES = 32
@@ -21,7 +22,14 @@ module lcr_agc #(
     input [ 3:0] csr_agc_mu_trk,
     input [ 7:0] csr_agc_tol,
     input [15:0] csr_agc_settle_n,
+    input [ 7:0] csr_fade_depth,
+    input [ 7:0] csr_fade_hyst,
+    input [ 3:0] csr_fade_avg_sh,
+    input [ 3:0] csr_fade_ref_sh,
+    input [15:0] csr_fade_exit_n,
     input [ 2:0] pll_state,
+    input        pll_agc_restart,
+    input        dec_lock_gained,
 
     output reg                agc_valid_s3,
     output reg                agc_first_s3,
@@ -30,7 +38,10 @@ module lcr_agc #(
     output reg [        47:0] agc_blk_s3,
     output reg [20*LANES-1:0] agc_data_s3,
     output reg                agc_settled,
-    output reg [        15:0] agc_gain
+    output reg [        15:0] agc_gain,
+    output reg                agc_fade,
+    output reg                agc_fade_start,
+    output reg                agc_fade_end
 );
 
   // The shared definitions serve every unit, so most of them are unused here.
@@ -51,6 +62,14 @@ module lcr_agc #(
   localparam integer SETTLE_W = 16;
   localparam integer TOL_W = 8;
   localparam integer MU_W = 4;
+  localparam integer FADE_W = LCR_FADE_W;
+  localparam integer FADE_SUM_W = FADE_W + 1;
+  localparam integer LEVEL_W = FADE_W + 2;  // REF - 16 DEPTH + 16 HYST
+  localparam integer REF_FRAC = 15;
+  localparam integer REF_W = FADE_W + REF_FRAC;
+  localparam integer REF_SUM_W = REF_W + 1;
+  localparam integer FADE_FIELD_W = 8;
+  localparam integer EXIT_W = 16;
 
   localparam signed [PROD_W-1:0] PROD_ONE = 1;
   localparam signed [LCR_SMP_W-1:0] SMP_MAX = {1'b0, {(LCR_SMP_W - 1) {1'b1}}};
@@ -82,6 +101,11 @@ module lcr_agc #(
   reg         [                MU_W-1:0] mu_trk_active;
   reg         [               TOL_W-1:0] tol_active;
   reg         [            SETTLE_W-1:0] settle_n_active;
+  reg         [        FADE_FIELD_W-1:0] fade_depth_active;
+  reg         [        FADE_FIELD_W-1:0] fade_hyst_active;
+  reg         [                MU_W-1:0] fade_avg_sh_active;
+  reg         [                MU_W-1:0] fade_ref_sh_active;
+  reg         [              EXIT_W-1:0] fade_exit_n_active;
 
   // edge 2 sideband
   reg                                    valid_s2;
@@ -181,17 +205,27 @@ module lcr_agc #(
   // update is the only user and block B must be the first to see them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_active   <= LCR_RST_AGC_TARGET[LCR_LOG_W-1:0];
-      mu_acq_active   <= LCR_RST_AGC_LOOP[LCR_AGC_MU_ACQ_LSB+:MU_W];
-      mu_trk_active   <= LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:MU_W];
-      tol_active      <= LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:TOL_W];
-      settle_n_active <= LCR_RST_AGC_LOOP[LCR_AGC_SETTLE_LSB+:SETTLE_W];
+      target_active      <= LCR_RST_AGC_TARGET[LCR_LOG_W-1:0];
+      mu_acq_active      <= LCR_RST_AGC_LOOP[LCR_AGC_MU_ACQ_LSB+:MU_W];
+      mu_trk_active      <= LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:MU_W];
+      tol_active         <= LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:TOL_W];
+      settle_n_active    <= LCR_RST_AGC_LOOP[LCR_AGC_SETTLE_LSB+:SETTLE_W];
+      fade_depth_active  <= LCR_RST_FADE_CFG[LCR_FADE_DEPTH_LSB+:FADE_FIELD_W];
+      fade_hyst_active   <= LCR_RST_FADE_CFG[LCR_FADE_HYST_LSB+:FADE_FIELD_W];
+      fade_avg_sh_active <= LCR_RST_FADE_CFG[LCR_FADE_AVG_SH_LSB+:MU_W];
+      fade_ref_sh_active <= LCR_RST_FADE_CFG[LCR_FADE_REF_SH_LSB+:MU_W];
+      fade_exit_n_active <= LCR_RST_FADE_EXIT[LCR_FADE_EXIT_N_LSB+:EXIT_W];
     end else if (commit_s2) begin
-      target_active   <= csr_agc_target;
-      mu_acq_active   <= csr_agc_mu_acq;
-      mu_trk_active   <= csr_agc_mu_trk;
-      tol_active      <= csr_agc_tol;
-      settle_n_active <= csr_agc_settle_n;
+      target_active      <= csr_agc_target;
+      mu_acq_active      <= csr_agc_mu_acq;
+      mu_trk_active      <= csr_agc_mu_trk;
+      tol_active         <= csr_agc_tol;
+      settle_n_active    <= csr_agc_settle_n;
+      fade_depth_active  <= csr_fade_depth;
+      fade_hyst_active   <= csr_fade_hyst;
+      fade_avg_sh_active <= csr_fade_avg_sh;
+      fade_ref_sh_active <= csr_fade_ref_sh;
+      fade_exit_n_active <= csr_fade_exit_n;
     end
   end
 
@@ -240,11 +274,13 @@ module lcr_agc #(
   wire [LCR_GAIN_W-1:0] gain_next =
       gain_in_range ? gain_sum[LCR_GAIN_W-1:0] : (gain_sum[SUM_W-1] ? GAIN_MIN : GAIN_MAX);
 
+  wire holdover = (pll_state == LCR_ST_HOLDOVER);
+
   // gain update
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agc_gain <= {LCR_GAIN_W{1'b0}};
-    end else if (agc_valid_s3) begin
+    end else if (agc_valid_s3 && !holdover) begin
       agc_gain <= gain_next;
     end
   end
@@ -254,12 +290,13 @@ module lcr_agc #(
   wire in_tolerance = (agc_error <= tol_signed) && (agc_error >= -tol_signed);
   wire [SETTLE_W-1:0] settle_n_next = commit_s2 ? csr_agc_settle_n : settle_n_active;
   reg [SETTLE_W-1:0] settle_count_next;
+  wire settled_next = (settle_count_next >= settle_n_next);
 
   always @* begin
     settle_count_next = settle_count;
-    if (pll_state == LCR_ST_IDLE) begin
+    if (pll_state == LCR_ST_IDLE || pll_agc_restart) begin
       settle_count_next = {SETTLE_W{1'b0}};
-    end else if (agc_valid_s3) begin
+    end else if (agc_valid_s3 && !holdover) begin
       if (!in_tolerance) begin
         settle_count_next = {SETTLE_W{1'b0}};
       end else if (settle_count != {SETTLE_W{1'b1}}) begin
@@ -276,7 +313,117 @@ module lcr_agc #(
       agc_settled  <= 1'b0;
     end else begin
       settle_count <= settle_count_next;
-      agc_settled  <= (settle_count_next >= settle_n_next);
+      agc_settled  <= settled_next;
+    end
+  end
+
+  // short average, FA <= FA + ((16 L - FA) >>> AVG_SH)
+  reg signed [FADE_W-1:0] agc_fade_avg;
+  reg signed [REF_W-1:0] agc_fade_ref;
+  reg agc_fade_ref_valid;
+  reg [EXIT_W-1:0] agc_fade_exit_count;
+
+  wire signed [FADE_SUM_W-1:0] log_level = $signed(
+      {{(FADE_SUM_W - LCR_LOG_W - 4) {1'b0}}, log_power, 4'b0000}
+  );
+  wire signed [FADE_SUM_W-1:0] avg_ext = {agc_fade_avg[FADE_W-1], agc_fade_avg};
+  wire signed [FADE_SUM_W-1:0] avg_diff = log_level - avg_ext;
+  wire signed [FADE_SUM_W-1:0] avg_step = avg_diff >>> fade_avg_sh_active;
+  // FA and REF move toward a value inside their range, so the sums need no top bit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [FADE_SUM_W-1:0] avg_sum = avg_ext + avg_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [FADE_W-1:0] avg_next = agc_valid_s3 ? avg_sum[FADE_W-1:0] : agc_fade_avg;
+
+  // slow reference
+  // REF carries 15 more fraction bits than FA. With the step floored at FA's own
+  // resolution it could only fall, and it would follow every slow fade down.
+  wire signed [REF_SUM_W-1:0] ref_ext = {agc_fade_ref[REF_W-1], agc_fade_ref};
+  wire signed [REF_W-1:0] avg_next_scaled = {avg_next, {REF_FRAC{1'b0}}};
+  wire signed [REF_SUM_W-1:0] avg_next_ext = {avg_next_scaled[REF_W-1], avg_next_scaled};
+  wire signed [REF_SUM_W-1:0] ref_diff = avg_next_ext - ref_ext;
+  wire signed [REF_SUM_W-1:0] ref_step = ref_diff >>> fade_ref_sh_active;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [REF_SUM_W-1:0] ref_sum = ref_ext + ref_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [FADE_W-1:0] ref_whole = agc_fade_ref[REF_W-1:REF_FRAC];
+
+  // A settle with a valid reference takes no new one, because the settled flag can fall
+  // and rise again in the middle of a slow fade.
+  wire ref_take = (settled_next && !agc_settled && !agc_fade_ref_valid) || dec_lock_gained;
+  wire ref_track = agc_valid_s3 && !agc_fade;
+
+  // entry and exit levels, from the reference of before the edge
+  wire signed [LEVEL_W-1:0] depth_level = $signed(
+      {{(LEVEL_W - FADE_FIELD_W - 4) {1'b0}}, fade_depth_active, 4'b0000}
+  );
+  wire signed [LEVEL_W-1:0] hyst_level = $signed(
+      {{(LEVEL_W - FADE_FIELD_W - 4) {1'b0}}, fade_hyst_active, 4'b0000}
+  );
+  wire signed [LEVEL_W-1:0] ref_level = {{(LEVEL_W - FADE_W) {ref_whole[FADE_W-1]}}, ref_whole};
+  wire signed [LEVEL_W-1:0] avg_level = {{(LEVEL_W - FADE_W) {avg_next[FADE_W-1]}}, avg_next};
+  wire signed [LEVEL_W-1:0] enter_level = ref_level - depth_level;
+  wire signed [LEVEL_W-1:0] exit_level = enter_level + hyst_level;
+  wire fade_below = avg_level < enter_level;
+  wire fade_above = avg_level > exit_level;
+
+  // EXIT_N of 0 ends the fade after one slot, as 1 does.
+  wire [EXIT_W-1:0] exit_count_inc = agc_fade_exit_count + 1'b1;
+  wire exit_done = (exit_count_inc >= fade_exit_n_active);
+
+  // The reference clears in IDLE as well as on the restart, and the fade flag goes with
+  // it without an end event, so that a stale fade never meets the next acquisition.
+  wire fade_clear = (pll_state == LCR_ST_IDLE) || pll_agc_restart;
+  wire fade_sense = agc_valid_s3 && agc_fade_ref_valid && !fade_clear;
+  wire fade_begins = fade_sense && !agc_fade && fade_below;
+  wire fade_ends = fade_sense && agc_fade && fade_above && exit_done;
+
+  // average and reference
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_fade_avg <= {FADE_W{1'b0}};
+      agc_fade_ref <= {REF_W{1'b0}};
+    end else begin
+      agc_fade_avg <= avg_next;
+      if (ref_take) begin
+        agc_fade_ref <= avg_next_scaled;
+      end else if (ref_track) begin
+        agc_fade_ref <= ref_sum[REF_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_fade_ref_valid <= 1'b0;
+    end else if (fade_clear) begin
+      agc_fade_ref_valid <= 1'b0;
+    end else if (ref_take) begin
+      agc_fade_ref_valid <= 1'b1;
+    end
+  end
+
+  // fade flag and exit count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_fade            <= 1'b0;
+      agc_fade_exit_count <= {EXIT_W{1'b0}};
+    end else if (fade_clear || fade_begins || fade_ends) begin
+      agc_fade            <= fade_begins;
+      agc_fade_exit_count <= {EXIT_W{1'b0}};
+    end else if (fade_sense && agc_fade) begin
+      agc_fade_exit_count <= fade_above ? exit_count_inc : {EXIT_W{1'b0}};
+    end
+  end
+
+  // flag edges
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_fade_start <= 1'b0;
+      agc_fade_end   <= 1'b0;
+    end else begin
+      agc_fade_start <= fade_begins;
+      agc_fade_end   <= fade_ends;
     end
   end
 

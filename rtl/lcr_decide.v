@@ -27,6 +27,7 @@ module lcr_decide #(
     input wire [7:0] csr_lock_off,
     input wire       csr_ovf_clear,
     input wire       pll_lock_clear,
+    input wire       pll_hold,
 
     output wire                   m_axis_tvalid,
     input  wire                   m_axis_tready,
@@ -170,7 +171,7 @@ module lcr_decide #(
       wire [LCR_SOFT_W-1:0] rel_pred = pred_rel[k*LCR_SOFT_W+:LCR_SOFT_W];
       wire lost = (k == 0) ? pred_lost : 1'b0;
 
-      assign bit_erased[k] = dec_erased_s6[k] | pred_erased[k] | lost | ~dec_locked;
+      assign bit_erased[k] = dec_erased_s6[k] | pred_erased[k] | lost | ~dec_locked | pll_hold;
       assign bit_soft[k*LCR_SOFT_W+:LCR_SOFT_W] = bit_erased[k] ? {LCR_SOFT_W{1'b0}}
                                                               : (rel < rel_pred) ? rel : rel_pred;
     end
@@ -182,7 +183,7 @@ module lcr_decide #(
   wire [LCR_TU_STATUS_W-1:0] status;
 
   assign status[LCR_TU_LOCKED]     = dec_locked;
-  assign status[LCR_TU_HOLDOVER]   = 1'b0;
+  assign status[LCR_TU_HOLDOVER]   = pll_hold;
   assign status[LCR_TU_SLIP]       = dec_slip_pending;
   assign status[LCR_TU_SLIP_DIR]   = dec_slip_pending_neg;
   assign status[LCR_TU_GAP_IN]     = dec_gap_s6;
@@ -265,6 +266,7 @@ module lcr_decide #(
       .csr_lock_on         (csr_lock_on),
       .csr_lock_off        (csr_lock_off),
       .pll_lock_clear      (pll_lock_clear),
+      .pll_hold            (pll_hold),
       .dec_locked          (dec_locked),
       .dec_lock_gained     (dec_lock_gained),
       .dec_lock_lost       (dec_lock_lost),

@@ -1,7 +1,7 @@
 // Lock and slip detectors of lcr_decide, updated at edge 8 from the block sums. LA and LB
 // average A and B, and the lock flag compares them with hysteresis, so no divider is
 // needed. SR and SI average A and C with a shorter time constant, and a slip is counted
-// while locked when SR is negative and SI changes sign.
+// while locked when SR is negative and SI changes sign. Both detectors hold in holdover.
 
 module lcr_lockdet (
     input wire clk,
@@ -19,6 +19,7 @@ module lcr_lockdet (
     input wire [7:0] csr_lock_on,
     input wire [7:0] csr_lock_off,
     input wire       pll_lock_clear,
+    input wire       pll_hold,
 
     output reg dec_locked,
     output reg dec_lock_gained,
@@ -111,7 +112,7 @@ module lcr_lockdet (
   wire si_cross = dec_si[ACC_W-1] ^ si_next[ACC_W-1];
   wire slip_found = dec_locked && sr_next[ACC_W-1] && si_cross;
 
-  wire update = dec_valid_s7 && !pll_lock_clear;
+  wire update = dec_valid_s7 && !pll_lock_clear && !pll_hold;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,7 +127,7 @@ module lcr_lockdet (
       dec_sr     <= {ACC_W{1'b0}};
       dec_si     <= {ACC_W{1'b0}};
       dec_locked <= 1'b0;
-    end else if (dec_valid_s7) begin
+    end else if (dec_valid_s7 && !pll_hold) begin
       dec_la     <= la_next;
       dec_lb     <= lb_next;
       dec_sr     <= sr_next;

@@ -1,4 +1,4 @@
-// Assertions on the AGC slot delay, gain update and settled detector
+// Assertions on the AGC slot delay, gain update, settled detector, fade detector and holdover
 
 module lcr_agc_checker (
     input        clk,
@@ -9,6 +9,8 @@ module lcr_agc_checker (
     input        ing_commit_s1,
     input [47:0] ing_blk_s1,
     input [ 2:0] pll_state,
+    input        pll_agc_restart,
+    input        dec_lock_gained,
     input        agc_valid_s3,
     input        agc_first_s3,
     input        agc_gap_s3,
@@ -17,10 +19,24 @@ module lcr_agc_checker (
     input        agc_settled,
     input [15:0] agc_gain,
     input [15:0] settle_count,
-    input [15:0] settle_n_active
+    input [15:0] settle_n_active,
+    input        agc_fade,
+    input        agc_fade_start,
+    input        agc_fade_end,
+    input [17:0] agc_fade_avg,
+    input [32:0] agc_fade_ref,
+    input        agc_fade_ref_valid,
+    input [15:0] agc_fade_exit_count
 );
 
   localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateHoldover = 3'd5;
+
+  // 16 L of the largest block power, 2^21 - 1
+  localparam logic signed [17:0] AvgMax = 18'sd21488;
+
+  logic fade_clear;
+  assign fade_clear = pll_state == StateIdle || pll_agc_restart;
 
   // Clocks since reset release, so that checks looking back never reach reset values.
   logic [1:0] armed;
@@ -64,10 +80,65 @@ module lcr_agc_checker (
       settle_count == $past(settle_count) || settle_count == $past(settle_count) + 16'd1);
 
   a_settle_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    !agc_valid_s3 && pll_state != StateIdle |=> $stable(settle_count));
+    !agc_valid_s3 && pll_state != StateIdle && !pll_agc_restart |=> $stable(settle_count));
 
   a_settled_flag: assert property (@(posedge clk) disable iff (!rst_n)
     agc_settled == (settle_count >= settle_n_active));
+
+  // holdover and restart
+  a_holdover_gain: assert property (@(posedge clk) disable iff (!rst_n)
+    pll_state == StateHoldover |=> $stable(agc_gain));
+
+  a_holdover_settle: assert property (@(posedge clk) disable iff (!rst_n)
+    pll_state == StateHoldover && !pll_agc_restart |=> $stable(settle_count));
+
+  a_restart_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    pll_agc_restart |=> settle_count == 16'd0 && !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
+
+  a_idle_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    pll_state == StateIdle |=> !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
+
+  // fade average and reference
+  a_avg_range: assert property (@(posedge clk) disable iff (!rst_n)
+    $signed(agc_fade_avg) >= 0 && $signed(agc_fade_avg) <= AvgMax);
+
+  a_avg_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    !agc_valid_s3 |=> $stable(agc_fade_avg));
+
+  a_ref_taken: assert property (@(posedge clk) disable iff (!rst_n)
+    dec_lock_gained |=> agc_fade_ref == {agc_fade_avg, 15'd0});
+
+  a_ref_frozen: assert property (@(posedge clk) disable iff (!rst_n)
+    armed[0] && agc_fade && !dec_lock_gained |=> $stable(agc_fade_ref));
+
+  a_ref_valid_set: assert property (@(posedge clk) disable iff (!rst_n)
+    armed[0] && $rose(agc_fade_ref_valid) |-> $rose(agc_settled) || $past(dec_lock_gained));
+
+  // fade flag and its events
+  a_fade_needs_ref: assert property (@(posedge clk) disable iff (!rst_n)
+    agc_fade |-> agc_fade_ref_valid);
+
+  a_fade_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    !agc_valid_s3 && !fade_clear |=> $stable(agc_fade) && $stable(agc_fade_exit_count));
+
+  a_fade_start: assert property (@(posedge clk) disable iff (!rst_n)
+    armed[0] |-> agc_fade_start == (agc_fade && !$past(agc_fade)));
+
+  a_fade_end: assert property (@(posedge clk) disable iff (!rst_n)
+    armed[0] && agc_fade_end |-> !agc_fade && $past(agc_fade) && !$past(fade_clear));
+
+  a_fade_fell: assert property (@(posedge clk) disable iff (!rst_n)
+    armed[0] && $fell(agc_fade) |-> agc_fade_end || $past(fade_clear));
+
+  a_fade_start_ref: assert property (@(posedge clk) disable iff (!rst_n)
+    armed[0] && agc_fade_start |-> $past(agc_fade_ref_valid) && $past(agc_valid_s3));
+
+  a_exit_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    !agc_fade |-> agc_fade_exit_count == 16'd0);
+
+  a_exit_step: assert property (@(posedge clk) disable iff (!rst_n)
+    armed[0] && agc_fade_exit_count != 16'd0 |-> agc_fade_exit_count == $past(agc_fade_exit_count) + 16'd1
+      || agc_fade_exit_count == $past(agc_fade_exit_count));
 
   /* verilator lint_on SYNCASYNCNET */
 

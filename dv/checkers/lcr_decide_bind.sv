@@ -11,6 +11,7 @@ bind lcr_decide lcr_decide_checker #(
     .csr_soft_scale      (csr_soft_scale),
     .csr_erase_thr       (csr_erase_thr),
     .pll_lock_clear      (pll_lock_clear),
+    .pll_hold            (pll_hold),
     .dec_soft_scale      (dec_soft_scale),
     .dec_erase_thr       (dec_erase_thr),
     .dec_valid_s6        (dec_valid_s6),
@@ -27,5 +28,9 @@ bind lcr_decide lcr_decide_checker #(
     .dec_lock_gained     (dec_lock_gained),
     .dec_lock_lost       (dec_lock_lost),
     .dec_slip            (dec_slip),
-    .dec_slip_neg        (dec_slip_neg)
+    .dec_slip_neg        (dec_slip_neg),
+    .dec_la              (u_lockdet.dec_la),
+    .dec_lb              (u_lockdet.dec_lb),
+    .dec_sr              (u_lockdet.dec_sr),
+    .dec_si              (u_lockdet.dec_si)
 );

@@ -11,6 +11,7 @@ module lcr_decide_checker #(
     input logic [        7:0] csr_soft_scale,
     input logic [        3:0] csr_erase_thr,
     input logic               pll_lock_clear,
+    input logic               pll_hold,
     input logic [        7:0] dec_soft_scale,
     input logic [        3:0] dec_erase_thr,
     input logic               dec_valid_s6,
@@ -27,7 +28,11 @@ module lcr_decide_checker #(
     input logic               dec_lock_gained,
     input logic               dec_lock_lost,
     input logic               dec_slip,
-    input logic               dec_slip_neg
+    input logic               dec_slip_neg,
+    input logic [       27:0] dec_la,
+    input logic [       27:0] dec_lb,
+    input logic [       27:0] dec_sr,
+    input logic [       27:0] dec_si
 );
 
   // disable iff reads rst_n as a plain signal next to the design's asynchronous reset
@@ -77,7 +82,7 @@ module lcr_decide_checker #(
   ));
   a_status_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_valid_s7 |-> !dec_user_s7[ST+1] && !dec_user_s7[ST+5] && !dec_user_s7[ST+7]);
+    dec_valid_s7 |-> !dec_user_s7[ST+5] && !dec_user_s7[ST+7]);
   a_status_slip :
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid_s6 |=> dec_user_s7[ST+2] == $past(
       dec_slip_pending
@@ -88,7 +93,15 @@ module lcr_decide_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_valid_s7 && dec_user_s7[ST+3] |-> dec_user_s7[ST+2]);
 
+  a_status_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_s6 |=> dec_user_s7[ST+1] == $past(
+      pll_hold
+  ));
+
   // erasures
+  a_hold_erase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_valid_s7 && dec_user_s7[ST+1] |-> &dec_user_s7[LANES-1:0]);
   a_global_erase :
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_valid_s7 && !dec_user_s7[ST+0] |-> &dec_user_s7[LANES-1:0]);
@@ -128,6 +141,20 @@ module lcr_decide_checker #(
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
     pll_lock_clear |=> !dec_locked && !dec_lock_gained && !dec_lock_lost && !dec_slip);
+
+  // detectors hold in holdover
+  a_hold_detectors :
+  assert property (@(posedge clk) disable iff (!rst_n) pll_hold && !pll_lock_clear |=> $stable(
+      dec_la
+  ) && $stable(
+      dec_lb
+  ) && $stable(
+      dec_sr
+  ) && $stable(
+      dec_si
+  ) && $stable(
+      dec_locked
+  ) && !dec_lock_gained && !dec_lock_lost && !dec_slip);
 
   // slips
   a_slip_dir :
