@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who
 worked concrete cases through it. Each row is a fault they could show, with its failing
 case, its severity, the fix taken into the design and the test or run that covers it.
-Rows 12 and 13 came from later reviews of the plan and of changes to it. A covering test
-is named only once it exists; "not built yet" marks a row whose feature is still to come.
+Rows 12 and 13 came from later reviews of the plan and of changes to it. Each covering
+test named here exists and runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -39,8 +39,9 @@ is named only once it exists; "not built yet" marks a row whose feature is still
        error never reaches the fade depth, so noise goes out at full confidence.
      - high
      - Fade detector on the pre-gain power against a slow reference taken at settle and
-       frozen during the fade.
-     - not built yet
+       frozen during the fade. The reference carries 15 extra fraction bits, because a
+       floored step lets it follow any slow fade down.
+     - ``make sim TEST=fade ESN0_DB=6 SEED=11`` (fast and slow onsets, in FLL and TRACK)
    * - 4
      - A fade in TRACK that outlasts the holdover limit with the FLL running on noise:
        the loop can settle at the fs/2 alias, where every decoded bit is inverted and
@@ -48,14 +49,16 @@ is named only once it exists; "not built yet" marks a row whose feature is still
      - high
      - FLL frozen in holdover, the limit only marks the frequency stale, f_fll + nu
        clamped around f_eph, coherence gate on FLL estimates.
-     - not built yet
+     - ``make sim TEST=fade`` (fade past the limit with drift, bit errors counted),
+       ``make sim TEST=clamp``, ``make test-fll-unit`` (gate on noise)
    * - 5
      - A 15 dB fade in TRACK: the lock detector averages noise and counts a false lock
        loss, or with the loss taken as an edge the loop stays in TRACK unlocked for good.
      - high
      - Lock detector, slip estimator and PLL_ACQ timer frozen in holdover, a grace period
        after fade end, and "unlocked for N slots" taken as a level.
-     - not built yet (the level rule is in lcr_pll)
+     - ``make sim TEST=fade`` (fade in TRACK, no lock loss counted), ``make
+       test-pll-unit`` (grace and unlock rules)
    * - 6
      - TREADY low for 8 clocks: with equal input and output rates the buffer stays full,
        latency becomes 17, and one-clock stalls every 1,000 beats ratchet into drops.
@@ -70,14 +73,15 @@ is named only once it exists; "not built yet" marks a row whose feature is still
      - medium
      - Hand-off as an atomic request and acknowledge owned by lcr_pll, priority ENABLE,
        reacquire, fade, hand-off.
-     - not built yet
+     - ``make sim TEST=handoff``; the bound assertion that f moves by exactly the last
+       step
    * - 8
      - Hand-off after 2^12-symbol windows at 10 dB: 3 % of runs hand off above 2.4 MHz,
        and the last window's update was lost at hand-off.
      - medium
      - Final windows of 2^14 symbols, threshold about 1 MHz, the last estimate folded
        into the hand-off.
-     - not built yet
+     - ``make sim TEST=acquire DF_MHZ=300 ESN0_DB=10 SEED=3``, ``make acquire-sweep``
    * - 9
      - Es/N0 0 dB: the AGC normalizes total power, so the signal amplitude is 0.71 and
        the tanh slope 0.38 rather than 0.63, the loop gain 0.59 times the intended one
@@ -91,7 +95,7 @@ is named only once it exists; "not built yet" marks a row whose feature is still
      - medium
      - Lane count as a parameter, layout at 8 lanes from the same configuration, full
        size synthesized and timed.
-     - ``make synth``; layout not run yet
+     - ``make synth`` (layout at 8 lanes not run yet, see the known issues)
    * - 11
      - The phase is in cycles but the gains were set as K1 and K1 K2 in radians: loop
        gain 2 pi too high and BLT 0.001 unstable, and both C models would agree with it.
@@ -115,4 +119,4 @@ is named only once it exists; "not built yet" marks a row whose feature is still
      - At the holdover limit the fade is cleared, the AGC settles again, the reference
        is taken again and the loop enters FLL, whose coherence gate rejects noise. The
        reference is also taken again whenever lock is gained.
-     - not built yet (rule in the specification, case in the test plan)
+     - ``make sim TEST=fade ESN0_DB=6 SEED=11`` (the lasting 6 dB drop)

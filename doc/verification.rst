@@ -37,10 +37,11 @@ self-checks and the short top-level runs, and ``make sim TEST=name`` runs one te
 its full parameters.
 
 ===========  =====================================================  =================
-test         what it checks                                         target
+test         what it checks                                         target or row
 ===========  =====================================================  =================
-smoke        AGC settling, lock, decoded bits equal to the sent     chain
-             bits after lock, every clock equal to the model
+smoke        AGC settling, FLL hand-off, lock, decoded bits equal   chain
+             to the sent bits after lock, every clock equal to the
+             model; also run from a random register state
 latency      latency of every beat, stalls of 1 to 8 clocks and     1, row 6
              the return to base, overflow with the drop counted
              and flagged, sparse single-clock stalls with no drop
@@ -54,33 +55,38 @@ pullin       PLL alone at BLT 0.001 from 5 and 10 MHz, against (8)  4, row 1
 variance     phase-error variance against (12) at BLT 0.0005 and    3, rows 2 and 9
              0.001, Es/N0 0 to 10 dB; slips at -5 dB over 2^22
              symbols
+acquire      FLL acquisition from plus and minus 300 MHz at 10 dB,  2, row 8
+             lock within 2^18 symbols of AGC settling; the sweep
+             (``make acquire-sweep``) runs 20 seeds over the range
+doppler      segment start and gear shift in one block, a V         corner cases
+             profile through closest approach with no slip, a late
+             segment, a push to a full queue, a flush on the head's
+             edge, a commit and a segment start in one block
+handoff      the hand-off colliding with a fade, a missing beat,    row 7
+             REACQUIRE and ENABLE cleared, f moving by exactly the
+             last step
+clamp        FLL and PLL held at a small FREQ_CLAMP, never          row 4
+             settling beyond it, lock after release
+fade         fast and slow 20 dB fades in FLL and in TRACK, no      rows 3, 4, 5, 13
+             lock loss counted, a fade past the holdover limit
+             with drift, a lasting 6 dB drop ended by the limit
+pijump       a forced pi phase jump costs exactly one decoded bit   corner cases
+misc         resets in FLL, PLL_ACQ and HOLDOVER with an access     reset rules
+             and a beat in the first cycle after each, W1C and
+             masks of the new interrupt bits, PPS capture value
+             and delay
 ===========  =====================================================  =================
 
-The tests of later features (acquisition with the FLL, Doppler segments, fades and
-holdover) are listed in the next section with the cases they must include.
+The unit testbenches of lcr_pll and lcr_fll (``make test-pll-unit`` and
+``make test-fll-unit``) drive those units alone at the corners that traffic seldom
+reaches (saturation and wrap of every loop quantity, commits in mid-stream, every
+sequencer rule) and compare them with the model's own functions every clock. The FLL
+bench also measures the estimator's bias and spread against a double-precision
+squared-differential estimator for windows of 2^8 to 2^14 symbols, and the coherence
+gate on clean signals and on noise.
 
-Planned cases
--------------
-
-These cases belong to features that are not built yet, and each becomes a directed test
-when its feature lands.
-
-* Acquisition over plus and minus 300 MHz at 10 dB over 20 seeds, lock within 2^18
-  symbols of AGC settling, misses printed (Target 2).
-* A segment start and a gear shift in the same block, the Doppler rate changing sign at
-  closest approach, a late segment, PUSH while full, FLUSH while the head activates, a
-  commit and a segment start in the same block.
-* An FLL hand-off colliding in one block with a fade, a missing beat, REACQUIRE and
-  ENABLE cleared (review row 7), and the frequency clamp keeping the loop off the fs/2
-  alias (row 4).
-* A fade during acquisition and recovery on the held frequency, fades with fast and slow
-  onsets in FLL and in TRACK, a fade in TRACK with no lock loss counted, and a fade longer
-  than the holdover limit with drift (rows 3, 4 and 5).
-* A lasting 6 dB drop in input power at Es/N0 10 dB with depth 6 dB and hysteresis
-  1 dB: the holdover limit must end the fade, the AGC must settle again and the loop must
-  lock on the weaker signal without ENABLE being toggled (row 13).
-* A forced pi phase jump costing exactly one decoded bit, counter saturation, PPS
-  capture value and delay.
+Counter saturation cannot be reached by traffic in simulation. It is covered by the
+formal proof of the register block.
 
 Formal proofs
 -------------
