@@ -67,33 +67,37 @@ void lcr_fx_fade_step(lcr_fx_agc_t *agc, const lcr_fx_agc_t *cur, int valid, int
     agc->fade_end = 0;
 
     if (valid) {
+        /* REF is held with 15 more fraction bits, and the compares use its integer part */
+        int64_t ref = lcr_fx_asr(cur->fade_ref, LCR_FX_REF_FRAC);
+
         fa = lcr_fx_wrap(fa + lcr_fx_asr(16 * (int64_t)power_log2 - fa, avg_sh), LCR_FX_FADE_W);
         agc->fade_avg = fa;
 
         /* compares use the new FA against REF and the valid flag from before the edge */
         if (cur->ref_valid && !cur->fade) {
-            if (fa < cur->fade_ref - 16 * depth) {
+            if (fa < ref - 16 * depth) {
                 agc->fade = 1;
                 agc->fade_start = 1;
                 agc->exit_count = 0;
             }
         } else if (cur->ref_valid) {
             uint32_t n = 0;
-            if (fa > cur->fade_ref - 16 * (depth - hyst))
+            if (fa > ref - 16 * (depth - hyst))
                 n = cur->exit_count < 0xFFFFu ? cur->exit_count + 1u : cur->exit_count;
             agc->exit_count = n;
-            if (n >= exit_n) {
+            if (n != 0 && n >= exit_n) {
                 agc->fade = 0;
                 agc->fade_end = 1;
                 agc->exit_count = 0;
             }
         }
         if (!cur->fade)
-            agc->fade_ref = lcr_fx_wrap(cur->fade_ref + lcr_fx_asr(fa - cur->fade_ref, ref_sh),
-                                        LCR_FX_FADE_W);
+            agc->fade_ref = lcr_fx_wrap(
+                cur->fade_ref + lcr_fx_asr(fa * (1 << LCR_FX_REF_FRAC) - cur->fade_ref, ref_sh),
+                LCR_FX_FADE_W + LCR_FX_REF_FRAC);
     }
     if (take) {
-        agc->fade_ref = fa;
+        agc->fade_ref = fa * (1 << LCR_FX_REF_FRAC);
         agc->ref_valid = 1;
     }
 }

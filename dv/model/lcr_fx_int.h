@@ -76,6 +76,7 @@ extern "C" {
 #define LCR_FX_DQ_DEPTH 8
 #define LCR_FX_EPH_FRAC 20
 #define LCR_FX_FADE_W 18
+#define LCR_FX_REF_FRAC 15
 #define LCR_FX_FLL_ACC_W 40
 #define LCR_FX_FLL_STEPS 16
 #define LCR_FX_FLL_SOLVE_CLOCKS 20
@@ -175,7 +176,7 @@ typedef struct {
     uint32_t settle_count;
     int settled;
     int64_t fade_avg;                   /* FA, 2^-10 log2 units */
-    int64_t fade_ref;                   /* REF */
+    int64_t fade_ref;                   /* REF with LCR_FX_REF_FRAC more fraction bits */
     int ref_valid;
     int fade;
     uint32_t exit_count;

@@ -1047,12 +1047,14 @@ static void fade_predict(fade_ref_t *p, int power_log2)
     long long fa = p->fa + lcr_fx_asr(16LL * power_log2 - p->fa, 3);
     int was_fade = p->fade;
 
+    long long ref = lcr_fx_asr(p->ref, 15);
+
     p->start = p->end = 0;
-    if (!was_fade && fa < p->ref - 16 * 128) {
+    if (!was_fade && fa < ref - 16 * 128) {
         p->fade = p->start = 1;
         p->exit_count = 0;
     } else if (was_fade) {
-        p->exit_count = fa > p->ref - 16 * (128 - 21) ? p->exit_count + 1 : 0;
+        p->exit_count = fa > ref - 16 * (128 - 21) ? p->exit_count + 1 : 0;
         if (p->exit_count >= 16) {
             p->fade = 0;
             p->end = 1;
@@ -1060,7 +1062,7 @@ static void fade_predict(fade_ref_t *p, int power_log2)
         }
     }
     if (!was_fade)
-        p->ref += lcr_fx_asr(fa - p->ref, 12);
+        p->ref += lcr_fx_asr(fa * 32768 - p->ref, 12);
     p->fa = fa;
 }
 
