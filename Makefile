@@ -64,5 +64,9 @@ synth: | $(BUILD)
 	$(call synth_run,$(RTL_F),$(TOP),syn/lcr.sdc,$(BUILD)/synth/lcr_top.v,$(BUILD)/synth,) || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	$(call synth_summary,$(BUILD)/synth)
 
+# the settings of one CI run of the testbench, for the mutant runner
+print-run-%:
+	@echo $(TB_RUN_$*)
+
 clean:
 	rm -rf $(BUILD)
