@@ -20,7 +20,7 @@ include tools/tools.mk
 -include dv/tb/unit/unit.mk
 -include dv/formal/formal.mk
 
-.PHONY: help lint test elab synth clean lint-tables lint-verilator lint-slang
+.PHONY: help lint test elab synth mutants clean lint-tables lint-verilator lint-slang
 
 help:
 	@echo "make lint test elab    CI checks"
@@ -63,6 +63,10 @@ synth: | $(BUILD)
 	@mkdir -p $(BUILD)/synth
 	$(call synth_run,$(RTL_F),$(TOP),syn/lcr.sdc,$(BUILD)/synth/lcr_top.v,$(BUILD)/synth,) || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	$(call synth_summary,$(BUILD)/synth)
+
+# deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of rtl/
+mutants: | $(BUILD)
+	python3 scripts/mutants.py run --jobs $(shell nproc)
 
 # the settings of one CI run of the testbench, for the mutant runner
 print-run-%:
