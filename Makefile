@@ -19,6 +19,7 @@ include tools/tools.mk
 -include dv/tb/tb.mk
 -include dv/tb/unit/unit.mk
 -include dv/formal/formal.mk
+-include dv/coverage/cov.mk
 
 .PHONY: help lint test elab synth mutants clean lint-tables lint-verilator lint-slang
 
