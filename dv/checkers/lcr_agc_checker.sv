@@ -73,40 +73,42 @@ module lcr_agc_checker (
 
   // settled detector
   a_settle_idle_clear: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_state == StateIdle |=> settle_count == 16'd0);
+    (pll_state == StateIdle) ##1 armed[0] |-> settle_count == 16'd0);
 
   a_settle_step: assert property (@(posedge clk) disable iff (!rst_n)
     armed[0] && settle_count != 16'd0 |->
       settle_count == $past(settle_count) || settle_count == $past(settle_count) + 16'd1);
 
   a_settle_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    !agc_valid_s3 && pll_state != StateIdle && !pll_agc_restart |=> $stable(settle_count));
+    (!agc_valid_s3 && pll_state != StateIdle && !pll_agc_restart) ##1 armed[0] |->
+      $stable(settle_count));
 
   a_settled_flag: assert property (@(posedge clk) disable iff (!rst_n)
     agc_settled == (settle_count >= settle_n_active));
 
   // holdover and restart
   a_holdover_gain: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_state == StateHoldover |=> $stable(agc_gain));
+    (pll_state == StateHoldover) ##1 armed[0] |-> $stable(agc_gain));
 
   a_holdover_settle: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_state == StateHoldover && !pll_agc_restart |=> $stable(settle_count));
+    (pll_state == StateHoldover && !pll_agc_restart) ##1 armed[0] |-> $stable(settle_count));
 
   a_restart_clear: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_agc_restart |=> settle_count == 16'd0 && !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
+    pll_agc_restart ##1 armed[0] |->
+      settle_count == 16'd0 && !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
 
   a_idle_clear: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_state == StateIdle |=> !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
+    (pll_state == StateIdle) ##1 armed[0] |-> !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
 
   // fade average and reference
   a_avg_range: assert property (@(posedge clk) disable iff (!rst_n)
     $signed(agc_fade_avg) >= 0 && $signed(agc_fade_avg) <= AvgMax);
 
   a_avg_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    !agc_valid_s3 |=> $stable(agc_fade_avg));
+    (!agc_valid_s3) ##1 armed[0] |-> $stable(agc_fade_avg));
 
   a_ref_taken: assert property (@(posedge clk) disable iff (!rst_n)
-    dec_lock_gained |=> agc_fade_ref == {agc_fade_avg, 15'd0});
+    dec_lock_gained ##1 armed[0] |-> agc_fade_ref == {agc_fade_avg, 15'd0});
 
   a_ref_frozen: assert property (@(posedge clk) disable iff (!rst_n)
     armed[0] && agc_fade && !dec_lock_gained |=> $stable(agc_fade_ref));
@@ -119,7 +121,8 @@ module lcr_agc_checker (
     agc_fade |-> agc_fade_ref_valid);
 
   a_fade_slot: assert property (@(posedge clk) disable iff (!rst_n)
-    !agc_valid_s3 && !fade_clear |=> $stable(agc_fade) && $stable(agc_fade_exit_count));
+    (!agc_valid_s3 && !fade_clear) ##1 armed[0] |->
+      $stable(agc_fade) && $stable(agc_fade_exit_count));
 
   a_fade_start: assert property (@(posedge clk) disable iff (!rst_n)
     armed[0] |-> agc_fade_start == (agc_fade && !$past(agc_fade)));

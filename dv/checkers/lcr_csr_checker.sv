@@ -67,6 +67,15 @@ module lcr_csr_checker (
     end
   end
 
+  // A property that looks back or ahead is held off until the second edge after a reset,
+  // because a reset pulse that falls between two edges is seen by no edge.
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed <= 1'b0;
+    else armed <= 1'b1;
+  end
+
   // The formatter splits system calls inside properties, so it skips the assertions.
   // verilog_format: off
 
@@ -79,10 +88,10 @@ module lcr_csr_checker (
 
   // pready stays low in the first cycle after the reset release, so these skip it.
   a_read_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && read_access |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) armed && read_access |-> pready);
 
   a_wait_only_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && !pready |-> held_write);
+  assert property (@(posedge clk) disable iff (!rst_n) armed && !pready |-> held_write);
 
   a_prdata_idle_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !read_access |-> prdata == 32'd0);
@@ -92,36 +101,40 @@ module lcr_csr_checker (
   assert property (@(posedge clk) disable iff (!rst_n) csr_commit_start |-> !busy);
 
   a_commit_req_start :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_commit_start |=> csr_commit_req && busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_commit_start ##1 armed |-> csr_commit_req && busy);
 
   a_commit_req_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_commit_req |=> !csr_commit_req);
-
-  a_commit_busy_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(busy) |-> busy ##1 busy ##1 busy ##1 busy ##1 busy ##1 busy ##1 busy ##1 busy
-      ##1 !busy);
+      csr_commit_req ##1 armed |-> !csr_commit_req);
+
+  // A reset ends the window early, so each of its clocks is checked only while armed.
+  for (genvar k = 1; k <= 8; k++) begin : g_busy_length
+    a_commit_busy_length :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        armed && $rose(busy) ##1 armed [*k] |-> busy == (k < 8));
+  end
 
   a_commit_done_int :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(busy) |-> csr_int_status[INT_COMMIT_DONE]);
+      armed && $fell(busy) |-> csr_int_status[INT_COMMIT_DONE]);
 
   // Units load their active copies while the marker travels, so the shadows must hold.
   a_shadow_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |=> $stable(shadow));
+  assert property (@(posedge clk) disable iff (!rst_n) busy ##1 armed |-> $stable(shadow));
 
   a_reacquire_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_reacquire |=> !csr_reacquire);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_reacquire ##1 armed |-> !csr_reacquire);
 
   a_ovf_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_ovf_clear |=> !csr_ovf_clear);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ovf_clear ##1 armed |-> !csr_ovf_clear);
 
   // Doppler queue commands
   a_dq_push_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_dq_push |=> !csr_dq_push);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dq_push ##1 armed |-> !csr_dq_push);
 
   a_dq_flush_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_dq_flush |=> !csr_dq_flush);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dq_flush ##1 armed |-> !csr_dq_flush);
 
   // The queue must never see a push it cannot take.
   a_push_has_room :
@@ -133,24 +146,28 @@ module lcr_csr_checker (
 
   a_refused_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_push_refused |-> !csr_commit_start && !csr_cnt_clear && !csr_err_clear
-      ##1 !csr_dq_push && !csr_dq_flush && !csr_commit_req && !csr_reacquire && !csr_ovf_clear);
+      csr_push_refused |-> !csr_commit_start && !csr_cnt_clear && !csr_err_clear);
+
+  a_refused_no_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_push_refused ##1 armed |->
+      !csr_dq_push && !csr_dq_flush && !csr_commit_req && !csr_reacquire && !csr_ovf_clear);
 
   a_refused_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_push_refused |=> csr_dq_error && csr_int_status[INT_DQ_EVENT]);
+      csr_push_refused ##1 armed |-> csr_dq_error && csr_int_status[INT_DQ_EVENT]);
 
   a_err_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_err_clear |=> !csr_dq_error);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_err_clear ##1 armed |-> !csr_dq_error);
 
   a_dq_error_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !csr_push_refused && !csr_err_clear |=> $stable(csr_dq_error));
+      (!csr_push_refused && !csr_err_clear) ##1 armed |-> $stable(csr_dq_error));
 
   // interrupts
   a_int_set_wins :
   assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> ($past(csr_int_event) & ~csr_int_status) == '0);
+      armed |-> ($past(csr_int_event) & ~csr_int_status) == '0);
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,29 +179,30 @@ module lcr_csr_checker (
   // counters
   for (genvar k = 0; k < CNT_NUM; k++) begin : g_counter
     a_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |=> count[k] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        csr_cnt_clear ##1 armed |-> count[k] == '0);
 
     a_increment :
     assert property (@(posedge clk) disable iff (!rst_n)
-        step[k] |=> count[k] == $past(count[k]) + 1'b1);
+        step[k] ##1 armed |-> count[k] == $past(count[k]) + 1'b1);
 
     a_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !csr_cnt_clear && !step[k] |=> $stable(count[k]));
+        (!csr_cnt_clear && !step[k]) ##1 armed |-> $stable(count[k]));
   end
 
   // snapshots
   a_blk_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_read_done && csr_sel_blk_lo |=> csr_blk_hi == $past(ing_blkcnt_high));
+      (csr_read_done && csr_sel_blk_lo) ##1 armed |-> csr_blk_hi == $past(ing_blkcnt_high));
 
   a_pps_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      csr_read_done && csr_sel_pps_lo |=> csr_pps_hi == $past(ing_pps_high));
+      (csr_read_done && csr_sel_pps_lo) ##1 armed |-> csr_pps_hi == $past(ing_pps_high));
 
   a_snapshot_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !snapshot_load |=> $stable(csr_blk_hi) && $stable(csr_pps_hi));
+      (!snapshot_load) ##1 armed |-> $stable(csr_blk_hi) && $stable(csr_pps_hi));
 
   // verilog_format: on
 

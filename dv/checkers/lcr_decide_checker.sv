@@ -39,9 +39,18 @@ module lcr_decide_checker #(
   /* verilator lint_off SYNCASYNCNET */
   localparam int ST = LANES;
 
+  // A property that looks back or ahead is held off until the second edge after a reset,
+  // because a reset pulse that falls between two edges is seen by no edge.
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed <= 1'b0;
+    else armed <= 1'b1;
+  end
+
   // slot flags move one stage per clock
   a_s6 :
-  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> dec_valid_s6 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> dec_valid_s6 == $past(
       rot_valid_s5
   ) && dec_first_s6 == $past(
       rot_first_s5
@@ -51,7 +60,7 @@ module lcr_decide_checker #(
       rot_commit_s5
   ));
   a_s7 :
-  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> dec_valid_s7 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) armed |-> dec_valid_s7 == $past(
       dec_valid_s6
   ) && dec_commit_s7 == $past(
       dec_commit_s6
@@ -59,13 +68,14 @@ module lcr_decide_checker #(
 
   // commit loads the active copies at edge 6
   a_commit_load :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_commit_s5 |=> dec_soft_scale == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rot_commit_s5 ##1 armed |-> dec_soft_scale == $past(
       csr_soft_scale
   ) && dec_erase_thr == $past(
       csr_erase_thr
   ));
   a_commit_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !rot_commit_s5 |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) (!rot_commit_s5) ##1 armed |-> $stable(
       dec_soft_scale
   ) && $stable(
       dec_erase_thr
@@ -73,7 +83,8 @@ module lcr_decide_checker #(
 
   // status byte at edge 7
   a_status_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_s6 |=> dec_user_s7[ST+6] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid_s6 ##1 armed |-> dec_user_s7[ST+6] == $past(
       dec_first_s6
   ) && dec_user_s7[ST+4] == $past(
       dec_gap_s6
@@ -84,7 +95,8 @@ module lcr_decide_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_valid_s7 |-> !dec_user_s7[ST+5] && !dec_user_s7[ST+7]);
   a_status_slip :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_s6 |=> dec_user_s7[ST+2] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid_s6 ##1 armed |-> dec_user_s7[ST+2] == $past(
       dec_slip_pending
   ) && dec_user_s7[ST+3] == $past(
       dec_slip_pending_neg
@@ -94,7 +106,8 @@ module lcr_decide_checker #(
     dec_valid_s7 && dec_user_s7[ST+3] |-> dec_user_s7[ST+2]);
 
   a_status_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid_s6 |=> dec_user_s7[ST+1] == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_valid_s6 ##1 armed |-> dec_user_s7[ST+1] == $past(
       pll_hold
   ));
 
@@ -117,34 +130,39 @@ module lcr_decide_checker #(
 
   // lock flag and its events
   a_gained :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_lock_gained |-> dec_locked && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && dec_lock_gained |-> dec_locked && !$past(
       dec_locked
   ));
   a_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_lock_lost |-> !dec_locked && $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && dec_lock_lost |-> !dec_locked && $past(
       dec_locked
   ) && !$past(
       pll_lock_clear
   ));
   a_rose :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(dec_locked) |-> dec_lock_gained);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && $rose(dec_locked) |-> dec_lock_gained);
   a_fell :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) armed && ($fell(
       dec_locked
-  ) |-> dec_lock_lost || $past(
+  )) |-> dec_lock_lost || $past(
       pll_lock_clear
   ));
   a_lock_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !dec_valid_s7 && !pll_lock_clear |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!dec_valid_s7 && !pll_lock_clear) ##1 armed |-> $stable(
       dec_locked
   ) && !dec_lock_gained && !dec_lock_lost && !dec_slip);
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pll_lock_clear |=> !dec_locked && !dec_lock_gained && !dec_lock_lost && !dec_slip);
+    pll_lock_clear ##1 armed |-> !dec_locked && !dec_lock_gained && !dec_lock_lost && !dec_slip);
 
   // detectors hold in holdover
   a_hold_detectors :
-  assert property (@(posedge clk) disable iff (!rst_n) pll_hold && !pll_lock_clear |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pll_hold && !pll_lock_clear) ##1 armed |-> $stable(
       dec_la
   ) && $stable(
       dec_lb
@@ -160,12 +178,12 @@ module lcr_decide_checker #(
   a_slip_dir :
   assert property (@(posedge clk) disable iff (!rst_n) dec_slip_neg |-> dec_slip);
   a_slip_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_slip |-> $past(dec_locked));
+  assert property (@(posedge clk) disable iff (!rst_n) armed && dec_slip |-> $past(dec_locked));
   a_slip_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_slip |-> dec_slip_pending && dec_slip_pending_neg == dec_slip_neg);
   a_slip_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_valid_s6 && dec_slip_pending |=> !dec_slip_pending || dec_slip);
+    (dec_valid_s6 && dec_slip_pending) ##1 armed |-> !dec_slip_pending || dec_slip);
 
 endmodule

@@ -102,15 +102,15 @@ module lcr_doppler_checker (
   a_empty_flag: assert property (@(posedge clk) disable iff (!rst_n)
     dop_empty == (dop_count == 4'd0));
 
-  // The CSR refuses a push to a full queue, so one never arrives here.
+  // The CSR refuses a push to a full queue unless the same write flushes it.
   a_push_not_full: assert property (@(posedge clk) disable iff (!rst_n)
-    csr_dq_push |-> !dop_full);
+    csr_dq_push && !csr_dq_flush |-> !dop_full);
 
   a_flush_empties: assert property (@(posedge clk) disable iff (!rst_n)
-    csr_dq_flush && !csr_dq_push |=> dop_empty);
+    (csr_dq_flush && !csr_dq_push) ##1 armed |-> dop_empty);
 
   a_flush_then_push: assert property (@(posedge clk) disable iff (!rst_n)
-    csr_dq_flush && csr_dq_push |=> dop_count == 4'd1);
+    (csr_dq_flush && csr_dq_push) ##1 armed |-> dop_count == 4'd1);
 
   // order and timing of the applied segments
   a_applied_ref: assert property (@(posedge clk) disable iff (!rst_n)

@@ -56,22 +56,23 @@ module lcr_fll_checker (
       fll_update || (fll_f_fll == 32'd0 && ($past(pll_handoff_ack) || $past(pll_state) == StateIdle)));
 
   a_ffll_ack: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_handoff_ack |=> fll_f_fll == 32'd0 && !fll_handoff_req);
+    pll_handoff_ack ##1 armed |-> fll_f_fll == 32'd0 && !fll_handoff_req);
 
   a_idle_clear: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_state == StateIdle |=>
+    (pll_state == StateIdle) ##1 armed |->
       fll_f_fll == 32'd0 && !fll_handoff_req && !fll_update && fll_estimate == 32'd0);
 
   // hand-off request
   a_req_held: assert property (@(posedge clk) disable iff (!rst_n)
-    fll_handoff_req && !pll_handoff_ack && !pll_fll_restart && pll_state != StateIdle |=>
+    (fll_handoff_req && !pll_handoff_ack && !pll_fll_restart && pll_state != StateIdle) ##1 armed |->
+      
       fll_handoff_req);
 
   a_req_rise: assert property (@(posedge clk) disable iff (!rst_n)
     armed && $rose(fll_handoff_req) |-> fll_update);
 
   a_req_restart: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_fll_restart |=> !fll_handoff_req);
+    pll_fll_restart ##1 armed |-> !fll_handoff_req);
 
   a_req_no_accumulate: assert property (@(posedge clk) disable iff (!rst_n)
     fll_handoff_req && !pll_fll_restart |-> !fll_accumulate);
@@ -97,7 +98,7 @@ module lcr_fll_checker (
     guard == 5'(GuardAtDue) |-> fll_due);
 
   a_update_at_due: assert property (@(posedge clk) disable iff (!rst_n)
-    fll_update |-> $past(fll_due) && $past(pll_state) == StateFll);
+    armed && fll_update |-> $past(fll_due) && $past(pll_state) == StateFll);
 
   // a gated-out window leaves the estimate as it was
   a_estimate_at_update: assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,16 +19,16 @@ module lcr_ingress_checker (
     input        ing_pps_event
 );
 
-  // Clocks since reset release. Checks that look one clock back wait for it, because
-  // the registers hold reset values at the release edge.
-  logic armed;
+  // Clocks since reset release, one bit per clock. A check that looks n clocks back waits
+  // for bit n - 1, so that it never reaches past a reset, not even a pulse between edges.
+  logic [1:0] armed;
   logic missing_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      armed <= 1'b0;
+      armed <= 2'b00;
     end else begin
-      armed <= 1'b1;
+      armed <= {armed[0], 1'b1};
     end
   end
 
@@ -53,40 +53,40 @@ module lcr_ingress_checker (
     ing_valid_s1 |-> ing_running);
 
   a_disabled_idle: assert property (@(posedge clk) disable iff (!rst_n)
-    !csr_enable |=> !ing_valid_s1 && !ing_running && !ing_missing);
+    (!csr_enable) ##1 armed[0] |-> !ing_valid_s1 && !ing_running && !ing_missing);
 
   a_missing_cause: assert property (@(posedge clk) disable iff (!rst_n)
-    ing_missing |-> $past(ing_running) && $past(csr_enable) && !$past(s_axis_tvalid));
+    armed[0] && ing_missing |-> $past(ing_running) && $past(csr_enable) && !$past(s_axis_tvalid));
 
   a_missing_event: assert property (@(posedge clk) disable iff (!rst_n)
-    ing_running && csr_enable && !s_axis_tvalid |=> ing_missing && !ing_valid_s1);
+    (ing_running && csr_enable && !s_axis_tvalid) ##1 armed[0] |-> ing_missing && !ing_valid_s1);
 
   // slot flags
   a_gap_after_missing: assert property (@(posedge clk) disable iff (!rst_n)
     ing_gap_s1 |-> ing_valid_s1 && missing_seen);
 
   a_first_start: assert property (@(posedge clk) disable iff (!rst_n)
-    ing_first_s1 |-> ing_valid_s1 && !ing_gap_s1 && !$past(ing_running));
+    armed[0] && ing_first_s1 |-> ing_valid_s1 && !ing_gap_s1 && !$past(ing_running));
 
   a_commit_next_slot: assert property (@(posedge clk) disable iff (!rst_n)
-    armed |-> ing_commit_s1 == $past(csr_commit_req));
+    armed[0] |-> ing_commit_s1 == $past(csr_commit_req));
 
   // block counter and index
   a_blkcnt_step: assert property (@(posedge clk) disable iff (!rst_n)
-    armed |-> ing_blkcnt == $past(ing_blkcnt) + 48'd1);
+    armed[0] |-> ing_blkcnt == $past(ing_blkcnt) + 48'd1);
 
   a_blk_index: assert property (@(posedge clk) disable iff (!rst_n)
-    armed |-> ing_blkcnt == ing_blk_s1 + 48'd1);
+    armed[0] |-> ing_blkcnt == ing_blk_s1 + 48'd1);
 
   // PPS capture
   a_pps_rise: assert property (@(posedge clk) disable iff (!rst_n)
-    armed |-> ing_pps_event == ($past(pps_sync) && !$past(pps_sync, 2)));
+    armed[1] |-> ing_pps_event == ($past(pps_sync) && !$past(pps_sync, 2)));
 
   a_pps_capture: assert property (@(posedge clk) disable iff (!rst_n)
-    ing_pps_event |-> ing_pps_capture == $past(ing_blkcnt));
+    armed[0] && ing_pps_event |-> ing_pps_capture == $past(ing_blkcnt));
 
   a_pps_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    armed && !ing_pps_event |-> $stable(ing_pps_capture));
+    armed[0] && !ing_pps_event |-> $stable(ing_pps_capture));
 
   /* verilator lint_on SYNCASYNCNET */
 

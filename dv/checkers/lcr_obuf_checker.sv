@@ -60,6 +60,15 @@ module lcr_obuf_checker #(
     end
   end
 
+  // A property that looks back or ahead is held off until the second edge after a reset,
+  // because a reset pulse that falls between two edges is seen by no edge.
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed <= 1'b0;
+    else armed <= 1'b1;
+  end
+
   // occupancy
   a_count_max :
   assert property (@(posedge clk) disable iff (!rst_n) obuf_count <= 4'd8);
@@ -87,14 +96,14 @@ module lcr_obuf_checker #(
   // One beat with more held is shown only while a stall that began with one beat lasts.
   a_one_of_many :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && !shown_two && obuf_count >= 4'd2 |-> $past(
+    armed && (m_axis_tvalid && !shown_two && obuf_count >= 4'd2) |-> $past(
       m_axis_tvalid && !m_axis_tready
   ));
 
   // AXI4-Stream stability
   a_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && !m_axis_tready |=>
+    (m_axis_tvalid && !m_axis_tready) ##1 armed |->
       m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -115,27 +124,27 @@ module lcr_obuf_checker #(
 
   // drops
   a_drop_ref :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_drop |=> dec_drop);
+  assert property (@(posedge clk) disable iff (!rst_n) ref_drop ##1 armed |-> dec_drop);
   a_drop_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(dec_valid_s7 && obuf_count == 4'd8 && !take) |=> !dec_drop);
+    (!(dec_valid_s7 && obuf_count == 4'd8 && !take)) ##1 armed |-> !dec_drop);
   a_ovf_set :
   assert property (@(posedge clk) disable iff (!rst_n) dec_drop |-> dec_overflow);
   a_ovf_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(dec_overflow) |-> dec_drop);
+  assert property (@(posedge clk) disable iff (!rst_n) armed && $rose(dec_overflow) |-> dec_drop);
   a_ovf_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) armed && ($fell(
       dec_overflow
-  ) |-> $past(
+  )) |-> $past(
       csr_ovf_clear
   ));
   a_ovf_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_overflow && !csr_ovf_clear |=> dec_overflow);
+    (dec_overflow && !csr_ovf_clear) ##1 armed |-> dec_overflow);
 
   // base latency: with the sink ready the buffer holds at most one beat
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tready && obuf_count <= 4'd1 |=> obuf_count <= 4'd1);
+    (m_axis_tready && obuf_count <= 4'd1) ##1 armed |-> obuf_count <= 4'd1);
 
 endmodule

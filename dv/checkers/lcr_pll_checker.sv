@@ -50,29 +50,40 @@ module lcr_pll_checker (
   // Assertions sample rst_n in disable iff, where the design uses it as an async reset.
   /* verilator lint_off SYNCASYNCNET */
 
+  // A property that looks back or ahead is held off until the second edge after a reset,
+  // because a reset pulse that falls between two edges is seen by no edge.
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed <= 1'b0;
+    else armed <= 1'b1;
+  end
+
   // loop filter
   a_delta_outside_loop :
-  assert property (@(posedge clk) disable iff (!rst_n) !loop_run |=> pll_delta == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!loop_run) ##1 armed |-> pll_delta == 32'd0);
 
   a_nu_cleared :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!csr_enable || pll_state == LCR_ST_IDLE) |=> pll_nu == 48'd0);
+      ((!csr_enable || pll_state == LCR_ST_IDLE)) ##1 armed |-> pll_nu == 48'd0);
 
   a_nu_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_enable && pll_state != LCR_ST_IDLE && !loop_run && !pll_handoff_ack) |=> $stable(
+      ((csr_enable && pll_state != LCR_ST_IDLE && !loop_run && !pll_handoff_ack)) ##1 armed |->
+        $stable(
       pll_nu
   ));
 
   a_clamp_high :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_enable && loop_run && over_clamp) |=> pll_nu == {$past(
+      ((csr_enable && loop_run && over_clamp)) ##1 armed |-> pll_nu == {$past(
       limit_high
   ), 16'd0});
 
   a_clamp_low :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_enable && loop_run && under_clamp) |=> pll_nu == {$past(
+      ((csr_enable && loop_run && under_clamp)) ##1 armed |-> pll_nu == {$past(
       limit_low
   ), 16'd0});
 
@@ -89,7 +100,7 @@ module lcr_pll_checker (
 
   a_ack_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pll_handoff_ack |=> (pll_state == LCR_ST_PLL_ACQ && pll_lock_clear &&
+      pll_handoff_ack ##1 armed |-> (pll_state == LCR_ST_PLL_ACQ && pll_lock_clear &&
       pll_nu[15:0] == $past(
       pll_nu[15:0]
   ) && pll_nu[47:16] == $past(
@@ -105,26 +116,27 @@ module lcr_pll_checker (
 
   a_from_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pll_state == LCR_ST_IDLE |=> pll_state == LCR_ST_IDLE || pll_state == LCR_ST_AGC);
+      (pll_state == LCR_ST_IDLE) ##1 armed |-> pll_state == LCR_ST_IDLE || pll_state == LCR_ST_AGC);
 
   a_from_agc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pll_state == LCR_ST_AGC |=>
+      (pll_state == LCR_ST_AGC) ##1 armed |->
       pll_state != LCR_ST_TRACK && pll_state != LCR_ST_HOLDOVER);
 
   a_from_fll :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_fll |=> pll_state != LCR_ST_AGC && pll_state != LCR_ST_TRACK);
+      in_fll ##1 armed |-> pll_state != LCR_ST_AGC && pll_state != LCR_ST_TRACK);
 
   a_from_loop :
-  assert property (@(posedge clk) disable iff (!rst_n) in_loop |=> pll_state != LCR_ST_AGC);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_loop ##1 armed |-> pll_state != LCR_ST_AGC);
 
   // holdover
   a_hold_flag :
   assert property (@(posedge clk) disable iff (!rst_n) pll_hold == in_hold);
 
   a_hold_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_hold |=> !in_hold || ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) (!in_hold) ##1 armed |-> !in_hold || ($past(
       in_run
   ) && $past(
       agc_fade
@@ -132,51 +144,54 @@ module lcr_pll_checker (
 
   a_hold_on_fade :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_enable && in_run && agc_fade) |=> in_hold || pll_lock_clear);
+      ((csr_enable && in_run && agc_fade)) ##1 armed |-> in_hold || pll_lock_clear);
 
   a_hold_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_enable && in_hold && agc_fade) |=> in_hold || pll_state == LCR_ST_AGC);
+      ((csr_enable && in_hold && agc_fade)) ##1 armed |-> in_hold || pll_state == LCR_ST_AGC);
 
   // A return is an entry only after a reacquire cause seen in holdover.
   a_hold_return :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (in_hold && !pll_return_entry && !reacquire_event) |=>
+      ((in_hold && !pll_return_entry && !reacquire_event)) ##1 armed |->
       !(pll_lock_clear && in_acq) && !pll_fll_restart);
 
   a_hold_return_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_enable && in_hold && (pll_return_entry || reacquire_event) && !agc_fade) |=>
+      ((csr_enable && in_hold && (pll_return_entry || reacquire_event) && !agc_fade)) ##1 armed |->
       (pll_lock_clear && (pll_fll_restart || in_acq)) || pll_state == LCR_ST_AGC);
 
   a_agc_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pll_agc_restart |-> (pll_state == LCR_ST_AGC && pll_stale && $past(
+      armed && pll_agc_restart |-> (pll_state == LCR_ST_AGC && pll_stale && $past(
       in_hold
   )));
 
   a_agc_restart_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) pll_agc_restart |=> !pll_agc_restart);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pll_agc_restart ##1 armed |-> !pll_agc_restart);
 
   a_stale_set :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(pll_stale) |-> pll_agc_restart);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && $rose(pll_stale) |-> pll_agc_restart);
 
   a_stale_disable :
-  assert property (@(posedge clk) disable iff (!rst_n) !csr_enable |=> !pll_stale);
+  assert property (@(posedge clk) disable iff (!rst_n) (!csr_enable) ##1 armed |-> !pll_stale);
 
   // sequencer rules
   a_disable :
-  assert property (@(posedge clk) disable iff (!rst_n) !csr_enable |=> pll_state == LCR_ST_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!csr_enable) ##1 armed |-> pll_state == LCR_ST_IDLE);
 
   a_reacquire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (csr_enable && in_run && reacquire_event) |=>
+      ((csr_enable && in_run && reacquire_event)) ##1 armed |->
       (((pll_state == LCR_ST_FLL && pll_fll_restart) || pll_state == LCR_ST_PLL_ACQ) &&
       pll_lock_clear));
 
   a_fll_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pll_fll_restart |-> (in_fll && pll_lock_clear && (!$past(
+      armed && pll_fll_restart |-> (in_fll && pll_lock_clear && (!$past(
       in_hold
   ) || $past(
       pll_return_entry || reacquire_event
@@ -188,18 +203,19 @@ module lcr_pll_checker (
       (pll_state == LCR_ST_IDLE || pll_state == LCR_ST_AGC || in_fll) |-> pll_lock_clear);
 
   a_clear_on_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+  assert property (@(posedge clk) disable iff (!rst_n) armed && (($rose(
       in_acq
   ) && !$past(
       in_hold
-  )) |-> pll_lock_clear);
+  ))) |-> pll_lock_clear);
 
   a_clear_where :
   assert property (@(posedge clk) disable iff (!rst_n)
       pll_lock_clear |-> (pll_state == LCR_ST_IDLE || pll_state == LCR_ST_AGC || in_fll || in_acq));
 
   a_clear_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) (pll_lock_clear && in_acq) |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      armed && ((pll_lock_clear && in_acq)) |-> ($past(
       pll_state
   ) != LCR_ST_PLL_ACQ || $past(
       csr_reacquire

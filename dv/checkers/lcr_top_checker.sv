@@ -97,6 +97,15 @@ module lcr_top_checker #(
   wire [31:0] freq_next = dop_f_eph + fll_f_fll + pll_nu_high;
   wire [9:0] read_word = paddr[11:2];
 
+  // A property that looks back or ahead is held off until the second edge after a reset,
+  // because a reset pulse that falls between two edges is seen by no edge.
+  logic armed;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) armed <= 1'b0;
+    else armed <= 1'b1;
+  end
+
   // The formatter splits system calls inside properties, so it skips the assertions.
   // verilog_format: off
 
@@ -111,15 +120,16 @@ module lcr_top_checker #(
   // pready stays low in the first cycle after the reset release, so this skips it.
   a_read_no_wait :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      $past(core_rst_n) && read_access |-> pready);
+      armed && read_access |-> pready);
 
   a_apb_setup :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      psel && !penable |=> psel && penable && $stable(paddr) && $stable(pwrite));
+      (psel && !penable) ##1 armed |-> psel && penable && $stable(paddr) && $stable(pwrite));
 
   a_apb_wait_stable :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      psel && penable && !pready |=> psel && penable && $stable(paddr) && $stable(pwrite)
+      (psel && penable && !pready) ##1 armed |->
+        psel && penable && $stable(paddr) && $stable(pwrite)
       && $stable(pwdata) && $stable(pstrb));
 
   a_prdata_idle :
@@ -139,7 +149,7 @@ module lcr_top_checker #(
 
   a_stall_stable :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(m_axis_tdata)
+      (m_axis_tvalid && !m_axis_tready) ##1 armed |-> m_axis_tvalid && $stable(m_axis_tdata)
       && $stable(m_axis_tuser) && $stable(m_axis_tkeep));
 
   a_keep_idle :
@@ -162,7 +172,7 @@ module lcr_top_checker #(
   // fixed latency
   a_latency_empty :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      beat_due && obuf_count == '0 |=> one_beat && beat_flags);
+      (beat_due && obuf_count == '0) ##1 armed |-> one_beat && beat_flags);
 
   // Eight clocks with tready high empty a full buffer, even after a stall that held one beat.
   a_latency_drained :
@@ -176,30 +186,32 @@ module lcr_top_checker #(
   // commit
   a_commit_marker :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      csr_commit_req |=> ing_commit_s1);
+      csr_commit_req ##1 armed |-> ing_commit_s1);
 
   a_commit_req_pulse :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      csr_commit_req |=> !csr_commit_req);
+      csr_commit_req ##1 armed |-> !csr_commit_req);
 
   a_commit_req_busy :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      csr_commit_req |-> $rose(busy));
+      armed && csr_commit_req |-> $rose(busy));
 
-  a_commit_busy_length :
-  assert property (@(posedge clk) disable iff (!core_rst_n)
-      $rose(busy) |-> busy ##1 busy ##1 busy ##1 busy ##1 busy ##1 busy ##1 busy ##1 busy
-      ##1 !busy);
+  // A reset ends the window early, so each of its clocks is checked only while armed.
+  for (genvar k = 1; k <= 8; k++) begin : g_busy_length
+    a_commit_busy_length :
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+        armed && $rose(busy) ##1 armed [*k] |-> busy == (k < 8));
+  end
 
   // NCO phase continuity
   a_phase_step :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      $past(core_rst_n) |-> nco_phase == $past(phase_next));
+      armed |-> nco_phase == $past(phase_next));
 
   // NCO frequency from the Doppler ramp, the FLL and the integrator
   a_freq_sum :
   assert property (@(posedge clk) disable iff (!core_rst_n)
-      $past(core_rst_n) |-> nco_freq == $past(freq_next));
+      armed |-> nco_freq == $past(freq_next));
 
   // side units
   a_handoff_ack_req :

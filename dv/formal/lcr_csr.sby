@@ -7,7 +7,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -I include lcr_csr.v lcr_csr_formal.sv --top lcr_csr_formal
+read_slang -D FORMAL -I include lcr_csr.v lcr_csr_shadow.v lcr_csr_formal.sv --top lcr_csr_formal
 prep -top lcr_csr_formal
 memory_map
 opt -fast
@@ -16,4 +16,5 @@ opt -fast
 include/lcr_defs.vh ../../rtl/include/lcr_defs.vh
 include/lcr_regs.vh ../../rtl/include/lcr_regs.vh
 ../../rtl/lcr_csr.v
+../../rtl/lcr_csr_shadow.v
 lcr_csr_formal.sv
