@@ -91,20 +91,24 @@ formal proof of the register block.
 Formal proofs
 -------------
 
-The output buffer and the register block are also checked with SymbiYosys (``make
-formal``). Each harness in ``dv/formal`` drives its unit's inputs freely after a reset at
-the start, keeps a small reference of what ``interface.rst`` promises and asserts at every
-clock that the unit agrees with it. The same properties run in every simulation as
-concurrent assertions, from ``lcr_obuf_props`` and ``lcr_csr_props`` beside the designers'
-checkers.
+The output buffer, the register block and the Doppler segment queue are also checked
+with SymbiYosys (``make formal``). Each harness in ``dv/formal`` drives its unit's inputs
+freely after a reset at the start, keeps a small reference of what ``interface.rst``
+promises and asserts at every clock that the unit agrees with it. The same properties run
+in every simulation as concurrent assertions, from ``lcr_obuf_props``, ``lcr_csr_props``
+and ``lcr_doppler_props`` beside the designers' checkers. A job passes only with a zero
+exit and PASS in its status file.
 
-==========  ===========  =============  ==================================================
-unit        size         mode           depth
-==========  ===========  =============  ==================================================
-lcr_obuf    LANES = 8    bounded        20 clocks from reset
-lcr_csr                  k-induction    12 clocks, so the proof holds for every reachable
-                                        state
-==========  ===========  =============  ==================================================
+===========  ===========  =============  ======  =============================================
+unit         size         mode           depth   covers
+===========  ===========  =============  ======  =============================================
+lcr_obuf     LANES = 8    bounded        20      order, no loss or repeat, drops, stability,
+                                                 progress bounds
+lcr_csr                   k-induction    12      wait states, commit window, command pulses,
+                                                 refused push, decode, interrupts, counters
+lcr_doppler               bounded        20      order, count, full and empty, flush, flush
+                                                 with push, applied and late timing, ramp
+===========  ===========  =============  ======  =============================================
 
 For the output buffer the harness writes a tag into every beat: the beat's number among
 the kept beats, a poison bit on a beat that a full, undrained buffer must drop, and
@@ -120,6 +124,12 @@ never exceeds a stall debt plus one, where the debt grows by one for each clock 
 ``tready`` low and shrinks by one for each later clock with ``tready`` high. The proof is
 bounded because the beats held inside the buffer are not visible at the ports, and 20
 clocks cover a fill from empty, a drop and a full drain.
+
+The queued segments of the Doppler unit are not visible at its ports either, so that
+proof is bounded too, at 20 clocks, which fills the queue and wraps both pointers. Each
+pushed segment carries its sequence number in the low bits of its frequency, so a lost,
+repeated or reordered segment shows up as a wrong value when it is applied. The harness
+assumes the CSR's guarantee that no push without a flush arrives while the queue is full.
 
 For the register block the APB master is assumed legal. The proof covers the commit
 request in the clock after a COMMIT write and never otherwise, COMMIT_BUSY for exactly 8
