@@ -373,6 +373,7 @@ module lcr_tb;
       "clamp": test_clamp();
       "fade": test_fade();
       "misc": test_misc();
+      "modes": test_modes();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -383,5 +384,6 @@ module lcr_tb;
 
   `include "lcr_tb_tests.svh"
   `include "lcr_tb_tests_units.svh"
+  `include "lcr_tb_tests_modes.svh"
 
 endmodule

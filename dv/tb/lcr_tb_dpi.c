@@ -281,6 +281,12 @@ double lcr_tb_stream_phase(void *handle, int seq, int theta, int freq, int accum
     return first;
 }
 
+/* BPSK point the tracker has the loop on, in half cycles of phase error */
+int lcr_tb_stream_equilibrium(void *handle)
+{
+    return (int)((tb_stream *)handle)->equilibrium;
+}
+
 void lcr_tb_stream_clear_stats(void *handle)
 {
     tb_stream *s = handle;
@@ -408,6 +414,45 @@ int lcr_tb_reg_reset(int id)
     return id >= 0 && id < TB_REG_COUNT ? (int)reg_table[id].reset : 0;
 }
 
+/* Bits that a write can change: 0 for RO and W1C registers, and for CMD, which reads 0 */
+static const uint32_t writable_table[TB_REG_COUNT] = {
+    [TB_CTRL] = LCR_CTRL_ENABLE_MASK,
+    [TB_INT_ENABLE] = LCR_INT_ALL_MASK,
+    [TB_LOOP_CFG] = LCR_LOOP_CFG_DET_LINEAR_MASK | LCR_LOOP_CFG_FLL_DISABLE_MASK |
+                    LCR_LOOP_CFG_GEAR_MASK,
+    [TB_KP_ACQ] = LCR_K_MANT_MASK | LCR_K_EXP_MASK,
+    [TB_KI_ACQ] = LCR_K_MANT_MASK | LCR_K_EXP_MASK,
+    [TB_KP_TRK] = LCR_K_MANT_MASK | LCR_K_EXP_MASK,
+    [TB_KI_TRK] = LCR_K_MANT_MASK | LCR_K_EXP_MASK,
+    [TB_COMP] = LCR_COMP_M_MASK,
+    [TB_GEAR_DWELL] = LCR_GEAR_DWELL_MASK,
+    [TB_ACQ_TIMEOUT] = LCR_ACQ_TIMEOUT_MASK,
+    [TB_UNLOCK_N] = LCR_UNLOCK_N_MASK,
+    [TB_AGC_TARGET] = LCR_AGC_TARGET_MASK,
+    [TB_AGC_LOOP] = LCR_AGC_LOOP_MU_ACQ_MASK | LCR_AGC_LOOP_MU_TRK_MASK | LCR_AGC_LOOP_TOL_MASK |
+                    LCR_AGC_LOOP_SETTLE_N_MASK,
+    [TB_LOCK_CFG] = LCR_LOCK_CFG_LOCK_SH_MASK | LCR_LOCK_CFG_SLIP_SH_MASK |
+                    LCR_LOCK_CFG_LOCK_ON_MASK | LCR_LOCK_CFG_LOCK_OFF_MASK,
+    [TB_DECIDE_CFG] = LCR_DECIDE_CFG_SOFT_SCALE_MASK | LCR_DECIDE_CFG_ERASE_THR_MASK,
+    [TB_FADE_CFG] = LCR_FADE_CFG_DEPTH_MASK | LCR_FADE_CFG_HYST_MASK | LCR_FADE_CFG_AVG_SH_MASK |
+                    LCR_FADE_CFG_REF_SH_MASK,
+    [TB_FADE_EXIT] = LCR_FADE_EXIT_EXIT_N_MASK | LCR_FADE_EXIT_GRACE_MASK,
+    [TB_HOLD_CFG] = LCR_HOLD_CFG_HOLD_LIMIT_MASK,
+    [TB_FLL_CFG] = LCR_FLL_CFG_WIN_FIRST_MASK | LCR_FLL_CFG_WIN_MASK | LCR_FLL_CFG_GAIN_SH_MASK |
+                   LCR_FLL_CFG_HANDOFF_N_MASK | LCR_FLL_CFG_GATE_MASK,
+    [TB_FLL_THRESH] = 0xFFFFFFFFu,
+    [TB_FREQ_CLAMP] = 0xFFFFFFFFu,
+    [TB_DQ_START_LO] = 0xFFFFFFFFu,
+    [TB_DQ_START_HI] = LCR_HI_VALUE_MASK,
+    [TB_DQ_FREQ] = 0xFFFFFFFFu,
+    [TB_DQ_RATE] = 0xFFFFFFFFu,
+};
+
+int lcr_tb_reg_writable(int id)
+{
+    return id >= 0 && id < TB_REG_COUNT ? (int)writable_table[id] : 0;
+}
+
 /* field masks used by the tests */
 enum {
     TB_F_CTRL_ENABLE, TB_F_CMD_COMMIT, TB_F_CMD_REACQUIRE, TB_F_CMD_OVF_CLEAR,
@@ -424,6 +469,7 @@ enum {
     TB_F_FADE_DEPTH, TB_F_FADE_HYST, TB_F_FADE_AVG_SH, TB_F_FADE_REF_SH,
     TB_F_FADE_EXIT_N, TB_F_GRACE, TB_F_HOLD_LIMIT,
     TB_F_FLL_WIN_FIRST, TB_F_FLL_WIN, TB_F_FLL_GAIN_SH, TB_F_FLL_HANDOFF_N, TB_F_FLL_GATE,
+    TB_F_LOOP_DET_LINEAR,
     TB_FIELD_COUNT
 };
 
@@ -481,6 +527,7 @@ static const uint32_t field_table[TB_FIELD_COUNT] = {
     [TB_F_FLL_GAIN_SH] = LCR_FLL_CFG_GAIN_SH_MASK,
     [TB_F_FLL_HANDOFF_N] = LCR_FLL_CFG_HANDOFF_N_MASK,
     [TB_F_FLL_GATE] = LCR_FLL_CFG_GATE_MASK,
+    [TB_F_LOOP_DET_LINEAR] = LCR_LOOP_CFG_DET_LINEAR_MASK,
 };
 
 int lcr_tb_field(int id)

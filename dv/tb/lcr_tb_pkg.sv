@@ -65,7 +65,8 @@ package lcr_tb_pkg;
     F_INT_FADE_START, F_INT_FADE_END, F_INT_DQ_EVENT,
     F_FADE_DEPTH, F_FADE_HYST, F_FADE_AVG_SH, F_FADE_REF_SH,
     F_FADE_EXIT_N, F_GRACE, F_HOLD_LIMIT,
-    F_FLL_WIN_FIRST, F_FLL_WIN, F_FLL_GAIN_SH, F_FLL_HANDOFF_N, F_FLL_GATE
+    F_FLL_WIN_FIRST, F_FLL_WIN, F_FLL_GAIN_SH, F_FLL_HANDOFF_N, F_FLL_GATE,
+    F_LOOP_DET_LINEAR
   } field_e;
 
   // first register that came with the FLL, Doppler and fade units
@@ -117,6 +118,7 @@ package lcr_tb_pkg;
   import "DPI-C" function real lcr_tb_stream_frequency(input chandle handle);
   import "DPI-C" function real lcr_tb_stream_phase(
       input chandle handle, input int seq, input int theta, input int freq, input int accumulate);
+  import "DPI-C" function int lcr_tb_stream_equilibrium(input chandle handle);
   import "DPI-C" function void lcr_tb_stream_clear_stats(input chandle handle);
   import "DPI-C" function void lcr_tb_stream_stats(
       input chandle handle, output real variance, output real mean, output real max_abs,
@@ -130,6 +132,7 @@ package lcr_tb_pkg;
   import "DPI-C" function int lcr_tb_reg(input int id);
   import "DPI-C" function int lcr_tb_reg_reset(input int id);
   import "DPI-C" function int lcr_tb_field(input int id);
+  import "DPI-C" function int lcr_tb_reg_writable(input int id);
 
   function automatic int addr(reg_e id);
     return lcr_tb_reg(int'(id));

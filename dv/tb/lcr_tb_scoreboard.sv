@@ -48,6 +48,8 @@ module lcr_tb_scoreboard
   int error_lane[$];
   longint holdover_beats;
   longint holdover_unerased;
+  longint slip_beat_cycle[$];
+  bit slip_beat_negative[$];
 
   function automatic void clear_latency();
     latency_min = 1 << 30;
@@ -162,6 +164,10 @@ module lcr_tb_scoreboard
         soft_sum.delete(oldest);
       end
       status_seen |= 32'(status);
+      if (status[TU_SLIP] === 1'b1) begin
+        slip_beat_cycle.push_back(beat.cycle);
+        slip_beat_negative.push_back(status[TU_SLIP_NEG] === 1'b1);
+      end
       if (status[TU_HOLDOVER] === 1'b1) begin
         holdover_beats++;
         if (erased !== '1) holdover_unerased++;

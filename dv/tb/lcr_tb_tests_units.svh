@@ -893,9 +893,9 @@
 
   // One 20 dB fade with the given onset, in FLL or in TRACK. In FLL the hand-off threshold
   // is 0 until the fade is over, so the loop cannot leave FLL under it. With the noise
-  // power held, a 20 dB fade at 6 dB lowers the input power by 6.8 dB only, and a
-  // 2,000-block onset lets the reference follow to within 5.1 dB of it at the reset REF_SH
-  // of 12, so slow onsets run at 10 dB, where the margin is 7.5 dB.
+  // power held, a 20 dB fade at 6 dB lowers the input power by 6.8 dB only. The reset
+  // REF_SH of 15 lets the reference follow a 2,000-block onset by less than 0.1 dB, so the
+  // 4 dB reset depth is crossed about 600 blocks into the onset.
   task automatic fade_case(input string name, input int in_state, input longint onset_blocks,
                            input real es_n0, output holdover_t hold, output string summary);
     longint start, bound;
@@ -963,11 +963,11 @@
 
     fade_case("fast fade in FLL", ST_FLL, 1, esn0_db, hold, summary);
     all = summary;
-    fade_case("slow fade in FLL at 10 dB", ST_FLL, 2000, 10.0, hold, summary);
+    fade_case("slow fade in FLL", ST_FLL, 2000, esn0_db, hold, summary);
     all = {all, "; ", summary};
     fade_case("fast fade in TRACK", ST_TRACK, 1, esn0_db, hold, summary);
     all = {all, "; ", summary};
-    fade_case("slow fade in TRACK at 10 dB", ST_TRACK, 2000, 10.0, hold, summary);
+    fade_case("slow fade in TRACK", ST_TRACK, 2000, esn0_db, hold, summary);
     all = {all, "; ", summary};
 
     // a fade longer than the holdover limit while the carrier drifts by about 3 MHz
