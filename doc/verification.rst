@@ -75,6 +75,9 @@ misc         resets in FLL, PLL_ACQ and HOLDOVER with an access     reset rules
              and a beat in the first cycle after each, W1C and
              masks of the new interrupt bits, PPS capture value
              and delay
+modes        register walk, gears forced in mid-stream, the linear  cover points
+             detector, reacquire and a fade in PLL_ACQ, a positive
+             and a negative slip counted and flagged
 ===========  =====================================================  =================
 
 The unit testbenches of lcr_pll and lcr_fll (``make test-pll-unit`` and
@@ -139,6 +142,42 @@ read-only writes, the REACQUIRE and OVF_CLEAR pulses, INT_STATUS and INT_ENABLE 
 event winning over a W1C of its bit, ``irq``, and the five counters against a saturating
 reference cleared by CNT_CLEAR. Because the proof is inductive, this includes counters
 at 0xFFFFFFFF, which no simulation reaches.
+
+Coverage
+--------
+
+``make coverage`` builds the same testbench under Verilator with line, branch and user
+coverage and assertions on, runs every CI run of the testbench, merges the data and
+reports the RTL's figures (``dv/coverage/cov_report.py``). Branches are the arms of
+every if, case and ``?:`` that Verilator marks. The generated constant tables and the
+constant functions of ``lcr_lane_phase`` (which only run while the design is elaborated)
+are excluded, each rule with its reason in ``dv/coverage/exclusions.txt``. The cover
+points in ``dv/coverage/lcr_cover.sv`` are the sequencer states and transitions,
+holdover from and back to each state, gears and detectors, output-buffer levels, drops,
+missing beats, Doppler segments on time and late, a refused push, the hand-off, the
+clamp, fades, lock changes and slips in both directions. The run fails under 90 % or on
+a missed cover point. The last run measured 98.6 % of lines, 97.6 % of branches and 51 of
+51 cover points.
+
+Mutants
+-------
+
+The deliberate test bugs are one-line faults in copies of the RTL, listed in
+``dv/mutants/mutants.tsv`` with the old text, the new text and the tests that must
+catch them. ``scripts/mutants.py`` drew the lines with ``shuf`` across the units, about
+half in control logic, and took each fault from a fixed list of operators. ``make
+mutants`` applies each row to a copy of ``rtl/`` in ``build/mutants`` and runs its
+tests until one fails. A row passes when a test fails on it (a cycle watchdog counts,
+a build error or a time-out does not) or when ``eqy`` proves the changed module equal to
+the original. Two rows whose copies did not build left the table, and two more lines
+were drawn in their place.
+
+In the last run, 25 of the 30 rows were caught by a test, four were proved equal by
+``eqy`` (a saturation compare moved onto the limit value itself, which gives the same
+result, and a zero extension made wider before a truncated product), and one is waived
+in ``dv/mutants/waivers.txt`` with its reason. The tests that caught the faults include
+the top-level runs, the lcr_pll unit testbench (a tanh address clamp) and the formal
+proof of the register block (a snapshot loaded outside a read).
 
 Assertions
 ----------

@@ -167,10 +167,15 @@ def run_one(row, timeout):
         return row["id"], state, ""
     runs = row["test"].split()
     for run in runs:
-        settings = subprocess.run(["make", "-s", "--no-print-directory", f"print-run-{run}"],
-                                  cwd=ROOT, capture_output=True, text=True).stdout.split()
-        command = ["make", "-s", "--no-print-directory", "sim", *settings,
-                   f"TB_FILELIST={folder}/lcr_tb.f", f"TB_BUILD={folder}/tb"]
+        if run == "eqy":
+            state = run_eqy(row, folder, timeout)
+            return row["id"], state, run
+        if run.startswith("formal_"):
+            state = run_formal(run[len("formal_"):], folder, timeout)
+            if state != "survived":
+                return row["id"], state, run
+            continue
+        command = test_command(run, folder)
         try:
             result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
                                     timeout=timeout)
@@ -179,6 +184,88 @@ def run_one(row, timeout):
         if result.returncode != 0:
             return row["id"], "killed", run
     return row["id"], "survived", ""
+
+
+def test_command(run, folder):
+    if run == "pll_unit":
+        text = (ROOT / "dv" / "tb" / "unit" / "lcr_pll_tb.f").read_text()
+        (folder / "lcr_pll_tb.f").write_text(text.replace("rtl/lcr.f", f"{folder}/lcr.f"))
+        return ["make", "-s", "--no-print-directory", "test-pll-unit",
+                f"PLL_UNIT_FILELIST={folder}/lcr_pll_tb.f", f"PLL_UNIT_BUILD={folder}/pll_unit"]
+    if run == "fll_unit":
+        text = (ROOT / "dv" / "tb" / "unit" / "lcr_fll_tb.f").read_text()
+        text = re.sub(r"^rtl/(?!include)", f"{folder}/rtl/", text, flags=re.MULTILINE)
+        (folder / "lcr_fll_tb.f").write_text(text)
+        return ["make", "-s", "--no-print-directory", "test-fll-unit",
+                f"FLL_UNIT_FILELIST={folder}/lcr_fll_tb.f", f"FLL_UNIT_BUILD={folder}/fll_unit"]
+    settings = subprocess.run(["make", "-s", "--no-print-directory", f"print-run-{run}"],
+                              cwd=ROOT, capture_output=True, text=True).stdout.split()
+    return ["make", "-s", "--no-print-directory", "sim", *settings,
+            f"TB_FILELIST={folder}/lcr_tb.f", f"TB_BUILD={folder}/tb"]
+
+
+# modules that a mutated module reads, for the equivalence proof
+EQY_DEPENDS = {
+    "lcr_rotator": ["rtl/lcr_sincos_rom.v"],
+}
+
+
+def run_eqy(row, folder, timeout):
+    """Prove the mutated module equal to the original at its ports."""
+    module = Path(row["file"]).stem
+    work = folder / "eqy"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    depends = " ".join(str(ROOT / name) for name in EQY_DEPENDS.get(module, []))
+    sections = []
+    for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
+        sections.append(f"[{side}]\nread_verilog -sv -I {ROOT}/rtl/include {source} {depends}\n"
+                        f"prep -top {module}\nmemory_map\nopt_clean\n")
+    sections.append("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+    (work / "check.eqy").write_text("\n".join(sections))
+    try:
+        subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True,
+                       timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    return "equal" if (work / "check" / "PASS").exists() else "not proved"
+
+
+def run_formal(job, folder, timeout):
+    work = folder / "formal"
+    work.mkdir(parents=True, exist_ok=True)
+    shutil.copy(ROOT / "dv" / "formal" / f"{job}_formal.sv", work)
+    text = (ROOT / "dv" / "formal" / f"{job}.sby").read_text()
+    text = text.replace("../../rtl/include/", f"{ROOT}/rtl/include/")
+    text = text.replace("../../rtl/", f"{folder}/rtl/")
+    (work / f"{job}.sby").write_text(text)
+    out = work / "out"
+    try:
+        subprocess.run(["sby", "-f", f"{job}.sby", "-d", str(out)], cwd=work,
+                       capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    status = (out / "status").read_text() if (out / "status").exists() else ""
+    if status.startswith("PASS"):
+        return "survived"
+    return "killed" if status.startswith("FAIL") else "undecided"
+
+
+def read_waivers():
+    path = TABLE.parent / "waivers.txt"
+    if not path.exists():
+        return set()
+    waived = set()
+    for line in path.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            ident, _, reason = line.partition(":")
+            if not reason.strip():
+                raise SystemExit(f"waiver {ident} has no reason")
+            waived.add(ident.strip())
+    if len(waived) > 2:
+        raise SystemExit("more than two mutants are waived")
+    return waived
 
 
 def run(args):
@@ -191,15 +278,17 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, state, test in pool.map(lambda row: run_one(row, args.timeout), rows):
             results[ident] = (state, test)
-    killed = 0
+    good = 0
     for row in rows:
         state, test = results[row["id"]]
-        killed += state == "killed"
-        print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} {state:<9} {test}")
-    waived = {ident.strip() for ident in args.waive.split(",") if ident.strip()}
+        good += state in ("killed", "equal")
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} {state:<10} {test}")
+    waived = read_waivers()
     failed = [row["id"] for row in rows
-              if results[row["id"]][0] != "killed" and row["id"] not in waived]
-    print(f"{killed} passed, {len(failed)} failed")
+              if results[row["id"]][0] not in ("killed", "equal") and row["id"] not in waived]
+    for ident in sorted(waived, key=int):
+        print(f"mutant {ident:>3} waived, see dv/mutants/waivers.txt")
+    print(f"{good} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 
@@ -215,7 +304,6 @@ def main():
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
-    run_parser.add_argument("--waive", default="")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -74,6 +74,9 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | 4 pull-in, PLL alone, BLT 0.001 | within 2x of (8) | 5 MHz: 13.2 us against 14.4 us (0.92); 10 MHz: 68.3 us against 57.4 us (1.19) | `make sim TEST=pullin DF_MHZ=5` and `DF_MHZ=10` (BLT 0.001, 10 dB, seeds 21 and 22) |
 | 4 pull-in, serial loop of the reference | reported | 0.81 and 0.80 of (8) | `build/lcr_ref --pll-only --blt 0.001 --df 5e6 --esn0 10 --report pullin --model serial` |
 | clock | 96 MHz, IHP SG13G2 slow corner | met by +0.08 ns (synthesis layout estimate), 333,496 cells, area 3.69 mm^2 | `make synth` |
+| coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.6 % branches, 51 of 51 cover points | `make coverage` |
+| formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
+| mutants | 30 one-line faults, at most two waived | see `doc/verification.rst` | `make mutants` |
 
 The variance runs marked NOMODEL ran with the model compare switched off for speed; the
 same tests run with the compare on at 2^20 symbols in `make test`. The double-precision
@@ -111,3 +114,10 @@ known, with its reason.
   it enters the lane-phase sum. The delay compensation is designed and measured for 6.
 - The output-buffer and Doppler-queue proofs are bounded at 20 clocks, because their
   stored entries are not visible at the ports.
+- The slip estimator counts a slip only once the averaged y^2 vector has crossed the
+  negative real axis. A slip that completes within about ten blocks is averaged away at
+  the reset SLIP_SH of 6 and is not counted. The `modes` test counts slips with SLIP_SH 2.
+- At low Es/N0 a deep signal fade moves the total input power much less than the fade
+  itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
+  that figure. The reset depth is 4 dB.
+- One mutant is waived rather than caught or proved equal (`dv/mutants/waivers.txt`).
