@@ -211,6 +211,20 @@ module lcr_csr_formal (
   wire refused = cmd_done && written[2] && !written[3] && dop_full;
   wire cmd_accept = cmd_done && !refused;
 
+  // 48-bit snapshots, loaded by the completed read of the low half
+  logic [15:0] blk_snapshot_ref;
+  logic [15:0] pps_snapshot_ref;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blk_snapshot_ref <= 16'd0;
+      pps_snapshot_ref <= 16'd0;
+    end else begin
+      if (done && !pwrite && word == 12'h0E0) blk_snapshot_ref <= ing_blkcnt[47:32];
+      if (done && !pwrite && word == 12'h0E8) pps_snapshot_ref <= ing_pps_capture[47:32];
+    end
+  end
+
   // commit window
   logic [3:0] busy_left;
   wire busy = busy_left != 0;
@@ -366,6 +380,12 @@ module lcr_csr_formal (
       // status and observation reads
       if (read_access && is_status) assert (prdata == status_word);
       if (read_access && is_cmd) assert (prdata == 32'd0);
+      assert (dut.csr_blk_hi == blk_snapshot_ref);
+      assert (dut.csr_pps_hi == pps_snapshot_ref);
+      if (read_access && word == 12'h0E0) assert (prdata == ing_blkcnt[31:0]);
+      if (read_access && word == 12'h0E4) assert (prdata == {16'd0, blk_snapshot_ref});
+      if (read_access && word == 12'h0E8) assert (prdata == ing_pps_capture[31:0]);
+      if (read_access && word == 12'h0EC) assert (prdata == {16'd0, pps_snapshot_ref});
       if (read_access && word == 12'h108) assert (prdata == fll_f_fll);
       if (read_access && word == 12'h10C) assert (prdata == dop_f_eph);
 
