@@ -1,8 +1,5 @@
 # Commands of the simulator, synthesis and equivalence tools, included by the Makefile.
 
-ifeq ($(PDK_ROOT),)
-$(error PDK_ROOT is not set: it must name the folder that holds ihp-sg13g2)
-endif
 IHP_STDCELL := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SLOW_LIB := $(IHP_STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 FAST_LIB := $(IHP_STDCELL)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
@@ -22,7 +19,8 @@ sim_run_xinit = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2)
 elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -I rtl/include -f $(1) > $(3) 2>&1
 
 # $(call synth_run,filelist,top,sdc,netlist,report_dir,lanes)
-synth_run = SYNTH_THREADS=$(shell nproc) $(SYNTHESIS) tools/synth.tcl $(2) $(1) $(3) $(4) $(5) $(6) > $(5)/synth.log 2>&1
+synth_run = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }; \
+  SYNTH_THREADS=$(shell nproc) $(SYNTHESIS) tools/synth.tcl $(2) $(1) $(3) $(4) $(5) $(6) > $(5)/synth.log 2>&1
 
 # $(call synth_summary,report_dir)
 synth_summary = python3 tools/timing_summary.py $(1)
