@@ -34,6 +34,14 @@ whose loop delay is compensated, and sends out differentially decoded hard bits 
 - tanh MAP or linear phase detector, 32-lane error tree, PI filter with acquisition and
   tracking gears, and delay compensation (a Smith predictor on the error) that keeps the
   6-block loop delay from reversing pull-in or widening the noise bandwidth.
+- Squared differential FLL over windows of 2^8 to 2^14 symbols with a CORDIC solver,
+  unambiguous to plus and minus fs/4, a coherence gate, an atomic hand-off to the PLL and
+  a clamp that keeps the loop off the fs/2 alias.
+- Eight-entry timed Doppler segment queue with a phase-continuous linear ramp (rate
+  resolution 0.066 Hz/s), late segments applied at once and flagged.
+- Fade detection on the input power with holdover: gain, integrator, FLL and detectors
+  held, every lane erased, a grace period after the fade and a holdover limit that
+  reacquires on a lasting drop.
 - Differential decoding across lanes, beats and gaps, 4-bit soft values, erasures, an
   I^2 - Q^2 lock detector with hysteresis and a slip estimator.
 - Eight-beat output buffer with a two-beat-wide port, fixed latency of 8 clocks.
