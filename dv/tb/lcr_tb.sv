@@ -374,6 +374,7 @@ module lcr_tb;
       "fade": test_fade();
       "misc": test_misc();
       "modes": test_modes();
+      "nco": test_nco();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -385,5 +386,6 @@ module lcr_tb;
   `include "lcr_tb_tests.svh"
   `include "lcr_tb_tests_units.svh"
   `include "lcr_tb_tests_modes.svh"
+  `include "lcr_tb_tests_nco.svh"
 
 endmodule
