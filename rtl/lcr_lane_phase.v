@@ -87,7 +87,9 @@ module lcr_lane_phase #(
   localparam integer TERMS = nonzero_count(LANE);
   localparam integer INPUT_ROWS = 2 + 2 * TERMS;
 
-  // rows left after a number of levels, with a 3:2 adder for three left-over rows
+  // rows left after a number of levels
+  // Every level turns groups of four rows into two and passes the rest on. The row count
+  // starts even and stays even, so no level is ever left with three rows.
   function integer rows_at;
     input integer rows;
     input integer level;
@@ -95,7 +97,7 @@ module lcr_lane_phase #(
     begin
       rows_at = rows;
       for (step = 0; step < level; step = step + 1)
-      if (rows_at > 2) rows_at = 2 * (rows_at / 4) + ((rows_at % 4 == 3) ? 2 : rows_at % 4);
+      if (rows_at > 2) rows_at = 2 * (rows_at / 4) + rows_at % 4;
     end
   endfunction
 
@@ -165,19 +167,8 @@ module lcr_lane_phase #(
           assign rows[(2*group+1)*W+:W] = {carry, 1'b0};
         end
 
-        if (LEFT == 3) begin : g_adder
-          wire [W-1:0] a = g_level[level-1].rows[(4*GROUPS)*W+:W];
-          wire [W-1:0] b = g_level[level-1].rows[(4*GROUPS+1)*W+:W];
-          wire [W-1:0] c = g_level[level-1].rows[(4*GROUPS+2)*W+:W];
-          wire [W-2:0] majority = (a[W-2:0] & b[W-2:0]) | (a[W-2:0] & c[W-2:0])
-              | (b[W-2:0] & c[W-2:0]);
-
-          assign rows[(2*GROUPS)*W+:W]   = a ^ b ^ c;
-          assign rows[(2*GROUPS+1)*W+:W] = {majority, 1'b0};
-        end else begin : g_pass
-          for (row = 0; row < LEFT; row = row + 1) begin : g_row
-            assign rows[(2*GROUPS+row)*W+:W] = g_level[level-1].rows[(4*GROUPS+row)*W+:W];
-          end
+        for (row = 0; row < LEFT; row = row + 1) begin : g_pass
+          assign rows[(2*GROUPS+row)*W+:W] = g_level[level-1].rows[(4*GROUPS+row)*W+:W];
         end
       end
     end
