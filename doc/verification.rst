@@ -169,15 +169,18 @@ half in control logic, and took each fault from a fixed list of operators. ``mak
 mutants`` applies each row to a copy of ``rtl/`` in ``build/mutants`` and runs its
 tests until one fails. A row passes when a test fails on it (a cycle watchdog counts,
 a build error or a time-out does not) or when ``eqy`` proves the changed module equal to
-the original. Two rows whose copies did not build left the table, and two more lines
-were drawn in their place.
+the original. Two rows whose copies did not build left the table, and a third left when
+its line went with a generate branch of ``lcr_lane_phase`` that no row count reaches.
+Three more lines were drawn in their place.
 
 In the last run, 25 of the 30 rows were caught by a test, four were proved equal by
-``eqy`` (a saturation compare moved onto the limit value itself, which gives the same
+``eqy`` (saturation compares moved onto the limit value itself, which give the same
 result, and a zero extension made wider before a truncated product), and one is waived
 in ``dv/mutants/waivers.txt`` with its reason. The tests that caught the faults include
 the top-level runs, the lcr_pll unit testbench (a tanh address clamp) and the formal
-proof of the register block (a snapshot loaded outside a read).
+proof of the register block (a snapshot loaded outside a read). The ``nco`` test was
+written for a surviving fault of one phase LSB in the lane-phase sum, which random
+traffic does not reach.
 
 Assertions
 ----------

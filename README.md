@@ -84,7 +84,7 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | clock | 96 MHz, IHP SG13G2 slow corner | met by +0.08 ns (synthesis layout estimate), 333,496 cells, area 3.69 mm^2 | `make synth` |
 | coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.6 % branches, 51 of 51 cover points | `make coverage` |
 | formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
-| mutants | 30 one-line faults, at most two waived | see `doc/verification.rst` | `make mutants` |
+| mutants | 30 one-line faults, at most two waived | 25 caught by a test, 4 proved equal by eqy, 1 waived | `make mutants` |
 
 The variance runs marked NOMODEL ran with the model compare switched off for speed; the
 same tests run with the compare on at 2^20 symbols in `make test`. The double-precision
