@@ -57,7 +57,7 @@ elab: | $(BUILD)
 	@tail -n 5 $(BUILD)/elab/elab.log
 
 # tests
-test: model-check model-fx-check test-pll-unit test-top
+test: model-check model-fx-check test-pll-unit test-fll-unit test-top
 
 # full-size synthesis and timing, slow corner
 synth: | $(BUILD)
