@@ -24,8 +24,9 @@ include tools/tools.mk
 .PHONY: help lint test elab synth mutants clean lint-tables lint-verilator lint-slang
 
 help:
-	@echo "make lint test elab    CI checks"
+	@echo "make lint test elab coverage formal mutants   CI checks"
 	@echo "make sim TEST=name [SEED=n DF_MHZ=x ESN0_DB=x BLT=x NSYM=n]"
+	@echo "make acquire-sweep     20-seed acquisition over +-300 MHz"
 	@echo "make synth             full-size synthesis and timing at 96 MHz"
 	@echo "make model-check       double-precision loop model self-check"
 
