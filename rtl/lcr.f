@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/lcr_reset_sync.v
 rtl/lcr_sync_2ff.v
+rtl/lcr_commit_reg.v
 rtl/lcr_gain_rom.v
 rtl/lcr_log2_rom.v
 rtl/lcr_sincos_rom.v
