@@ -194,28 +194,44 @@ q     c             s
 lcr_pll
 -------
 
-Per lane (edge 6), from the rotated sample (I, Q):
+Per lane (edge 6), from the rotated sample (I, Q), with the exact products
+``II = I I``, ``QQ = Q Q`` and ``IQ = I Q``:
 
 * tanh detector: ``t = TANH[min(|I| >> 2, 63)]`` with ``TANH[i] = round(127 tanh(i/16))``,
   ``v = Q t``, ``eps = rnd(v, 5)`` for I >= 0 and ``-rnd(v, 5)`` for I < 0;
-* linear detector (``LOOP_CFG.DET_LINEAR``): ``eps = sat_14(rnd(Q I, 4))``;
-* sensitivity ``s = rnd(I I - Q Q, 6)``.
+* linear detector (``LOOP_CFG.DET_LINEAR``): ``eps = sat_14(rnd(IQ, 4))``;
+* sensitivity ``s = rnd(II - QQ, 6)``;
+* for the lock and slip detectors of lcr_decide, ``b = rnd(II + QQ, 6)`` and
+  ``c = rnd(IQ, 5)``.
 
-Block sums (edge 7): ``E = sum eps`` and ``S = sum s`` (14 + log2 N bits), and
-``S_hat = sat_16(rnd(S * COMP_M, 8))``.
+The same three products serve the loop and the lock detector, so lcr_decide has no
+multipliers of its own for them.
+
+Block sums (edge 7): ``E = sum eps`` and ``S = sum s`` (14 + log2 N bits each). With
+the gains of the gear that the step at edge 8 will use, edge 7 also forms the scaled
+sensitivities
+
+* ``HP = rnd(S COMP_M KP_M, 8)`` and ``HI = rnd(S COMP_M KI_M, 8)``.
+
+``COMP_M KP_M`` and ``COMP_M KI_M`` depend on configuration alone, so the RTL prepares
+them ahead and edge 7 holds a single product after the adder tree.
 
 Loop filter (edge 8). For a valid slot in PLL_ACQ or TRACK:
 
 * ``dq_j = delta_j >>> 10`` for the delta of each of the previous five slots (delta is 0
   for an invalid slot or outside PLL_ACQ and TRACK);
-* ``dv_j``, the integrator increment ``rnd(E_c KI_M 2^KI_E, 12)`` of slot j before the
-  wrap (0 whenever nu did not take a step);
+* ``dv_j``, the integrator increment of slot j below (0 whenever nu did not take a
+  step);
 * ``W = dv_{n-2} + 2 dv_{n-3} + 3 dv_{n-4} + 4 dv_{n-5}``;
 * ``D = dq_{n-1} + dq_{n-2} + dq_{n-3} + dq_{n-4} + dq_{n-5} + sat_24((N W) >>> 26)``;
-* ``X = rnd(S_hat * D, 17)`` and ``E_c = sat_20(E - X)``;
-* ``delta_n = wrap_32(rnd(E_c * KP_M * 2^KP_E, 12))``;
+* ``TP = KP_M E 2^17 - HP D`` and ``TI = KI_M E 2^17 - HI D``, exact;
+* ``delta_n = wrap_32(rnd(TP 2^KP_E, 29))``;
+* ``dv_n = sat_48(rnd(TI 2^KI_E, 29))``;
 * ``nu <= wrap_48(nu + dv_n)``, unless the integrator is already outside the frequency
   clamp (lcr_fll), in which case the step sets it to the limit instead.
+
+For an exponent e of 29 or more, ``rnd(v 2^e, 29)`` is simply ``v 2^(e - 29)``. The
+products are exact, so TP stays within 61 bits signed and TI likewise.
 
 Otherwise ``delta_n = 0`` and nu holds, except in IDLE, where nu is cleared. The gains are
 those of the acquisition gear in PLL_ACQ and of the tracking gear in TRACK, unless
@@ -226,7 +242,9 @@ D is the phase by which the loop's own corrections issued after block n was rota
 would have moved block n, in units of 2^-22 cycles. The proportional steps count once
 each. An integrator step issued at slot j would have added ``N dv_j`` of phase for every
 block between j + 1 and n, which is the weight ``n - 1 - j`` in W, and the last step has
-no weight yet. ``S_hat * D`` predicts the error those corrections would have removed. To first order the compensated loop then behaves as a loop with a delay of
+no weight yet. ``S COMP_M D`` predicts the error those corrections would have removed,
+so TP is ``KP_M 2^17`` times the compensated error ``E - S COMP_M D 2^-25``, and
+likewise TI. To first order the compensated loop then behaves as a loop with a delay of
 one block (a Smith predictor on the error). For the linear detector ``S`` is exactly the
 block's sensitivity to a small rotation and ``COMP_M = 201`` (64 pi). For tanh
 ``COMP_M = round(64 pi c)``, with c the ratio of the tanh detector slope to the signal
@@ -240,8 +258,11 @@ the noise bandwidth by about 1.3 times. With the integrator term it falls to abo
 sensitivity in place of the measured S fails pull-in altogether, because S averages to
 zero while the signal still rotates.
 
-The ``S_hat * D`` product includes the delta written at the previous edge, so the
-recurrence closes in one clock. This is the tightest path of the loop.
+Delta feeds back into the next step through ``HP dq_{n-1}``, so the recurrence closes in
+one clock. We multiply the gain into the sensitivity at edge 7 rather than into the
+compensated error at edge 8, so only that one product of the newest step lies between
+the delta register and itself. The compensated error is not rounded or saturated on its
+own, because either would stand between the two products again.
 
 Gains in the registers are in phase LSB (2^-32 cycles) and integrator LSB (2^-48
 cycles per symbol) per error LSB (2^-8). From the loop design, ``Kp = K1 / (2 pi)`` and
@@ -501,8 +522,7 @@ Per lane (edge 6), from the rotated sample (I, Q):
 * hard decision ``d = 1`` for I < 0, else 0;
 * symbol reliability ``r = min(15, (|I| * SOFT_SCALE) >> 10)``;
 * symbol erased when ``r < ERASE_THR``;
-* detector samples ``i3 = I >>> 3`` and ``q3 = Q >>> 3`` (7 bits signed), with
-  ``a = i3^2 - q3^2``, ``b = i3^2 + q3^2`` and ``c = 2 i3 q3``.
+* detector samples ``a = s``, b and c of the same lane, formed by lcr_pll (see there).
 
 Differential decoding (edge 7). The predecessor of lane k is lane k - 1, and that of
 lane 0 is lane N - 1 of the previous valid slot. A slot with the gap or first flag has
@@ -518,7 +538,7 @@ reset. An erased bit still carries ``d_k xor d_(k-1)`` with whatever predecessor
 register holds, and only its soft value and erased flag show that it is not to be used.
 
 The lock flag that block n sees at edge 7 is the register value in that cycle. Block sums
-``A = sum a``, ``B = sum b`` and ``C = sum c`` are registered at edge 7.
+``A = sum a``, which is lcr_pll's S, ``B = sum b`` and ``C = sum c`` are registered at edge 7.
 
 Lock and slip detectors (edge 8, valid slots only, all held in holdover, 28 bits
 signed). At every edge at which the sequencer's clear register (``pll_lock_clear``) is
@@ -580,6 +600,9 @@ agc_gain                    16     agc          G
 nco_phase, nco_freq         32     nco_rot      theta_reg and f_reg
 rot_*_s5                    ...    nco_rot      the slot at edge 5, rot_data_s5 is 20N bits
 pll_delta                   32     pll          delta of the slot at edge 8
+pll_sens_s6                 14N    pll          per-lane s, lane k at [14k+13:14k]
+pll_power_s6, pll_cross_s6  14N    pll          per-lane b and c, packed alike
+pll_sens_sum_s7             19     pll          S of the slot at edge 7 (14 + log2 N bits)
 pll_nu                      48     pll          integrator
 pll_state                   3      pll          sequencer state
 pll_gear_trk                1      pll          gains of the step in pll_delta
