@@ -119,8 +119,8 @@ a slot with ``|e| > TOL`` and while the state is IDLE, and saturates. ``settled`
 ``count >= SETTLE_N``. The state the AGC sees at edge 4 of block n is the state after the
 sequencer step of block n - 5.
 
-The default ``AGC_TARGET`` of 17.0 (1088) is ``log2(32 * 64^2)``, unit power per symbol
-for 32 lanes.
+The default ``AGC_TARGET`` is ``log2(N * 64^2)``, unit power per symbol, which is 17.0
+(1088) for 32 lanes and 15.0 (960) for 8.
 
 lcr_doppler
 -----------

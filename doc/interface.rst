@@ -210,6 +210,11 @@ address     register               access  S     reset         fields
 0x114       OBS_PHASE              RO            0             NCO phase, cycles, LSB 2^-32
 ==========  =====================  ======  ====  ============  ==========================
 
+The reset value of AGC_TARGET is ``64 (12 + log2 N)``, unit power per symbol for the
+build's lane count, which is the 0x440 of the table for N = 32 and 0x3C0 for N = 8.
+Every other reset value is the same for every N, because frequencies are in cycles per
+symbol.
+
 Every address that is not in the table is unmapped. DEPTH and HYST are in the units of
 AGC_TARGET (log2 power with 6 fraction bits), so 6 dB is 128 and 1 dB is 21. The FLL
 windows are 2^WIN symbols, 8 to 14.
