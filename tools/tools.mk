@@ -11,6 +11,9 @@ SYNTHESIS := gatesyn
 # $(call sim_run,filelist,c_sources,top,seed,extra_words)
 sim_run = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2) --top $(3) --seed $(4) $(5)
 
+# $(call sim_define,name,value), a text macro for sim_run's extra words
+sim_define = +define+$(1)=$(2)
+
 # $(call sim_run_xinit,filelist,c_sources,top,seed,dut_module,extra_words)
 sim_run_xinit = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2) --top $(3) --seed $(4) \
   --two-state=random:$(4) --two-state-module $(5) $(6)
