@@ -62,6 +62,11 @@ struct lcr_channel {
     int8_t code_q[LCR_CHANNEL_MAX_LANES];
 };
 
+double lcr_channel_symbol_rate(int lanes)
+{
+    return LCR_CHANNEL_BEAT_RATE * lanes;
+}
+
 void lcr_channel_defaults(lcr_channel_config *cfg)
 {
     memset(cfg, 0, sizeof(*cfg));
@@ -175,12 +180,14 @@ static double fade_gain_db(const lcr_channel *ch, int64_t n)
 static double frequency_at(const lcr_channel *ch, int64_t n)
 {
     return ch->segment_freq
-         + ch->segment_rate * (double)(n - ch->segment_start) / LCR_CHANNEL_FS;
+         + ch->segment_rate * (double)(n - ch->segment_start)
+         / lcr_channel_symbol_rate(ch->cfg.lanes);
 }
 
 static void make_beat(lcr_channel *ch, int lanes)
 {
     const double rho = pow(10.0, ch->cfg.esn0_db / 10.0);
+    const double fs = lcr_channel_symbol_rate(ch->cfg.lanes);
     double amplitude, sigma;
 
     if (lanes < 1)
@@ -241,9 +248,9 @@ static void make_beat(lcr_channel *ch, int lanes)
 
         /* advance; trapezoid is exact for a linear frequency */
         f_next = frequency_at(ch, n + 1);
-        step = 0.5 * (f_now + f_next) / LCR_CHANNEL_FS;
+        step = 0.5 * (f_now + f_next) / fs;
         if (ch->cfg.linewidth_hz > 0.0)
-            step += sqrt(ch->cfg.linewidth_hz / (TWO_PI * LCR_CHANNEL_FS))
+            step += sqrt(ch->cfg.linewidth_hz / (TWO_PI * fs))
                   * lcr_rng_gauss(&ch->phase_rng);
         ch->fraction += step;
         if (ch->fraction >= 1.0 || ch->fraction < 0.0) {

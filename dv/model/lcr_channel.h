@@ -4,6 +4,7 @@
 
 #include <stdint.h>
 
+#define LCR_CHANNEL_BEAT_RATE 96.0e6
 #define LCR_CHANNEL_FS 3.072e9
 #define LCR_CHANNEL_LANES 32
 #define LCR_CHANNEL_MAX_LANES 64
@@ -22,6 +23,9 @@ typedef struct {
     double scale_lsb;       /* rms of signal plus noise in ADC LSB */
     uint64_t seed;
 } lcr_channel_config;
+
+/* symbols per second at one beat of lanes symbols per clock */
+double lcr_channel_symbol_rate(int lanes);
 
 void lcr_channel_defaults(lcr_channel_config *cfg);
 lcr_channel *lcr_channel_new(const lcr_channel_config *cfg);

@@ -17,7 +17,26 @@ void lcr_fx_tables_init(void)
     ready = 1;
 }
 
-static void reset_state(lcr_fx_state_t *st)
+/*
+ * AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N), so every
+ * copy of it that reset loads from the table is set for the lane count.
+ */
+static void reset_agc_target(lcr_fx_state_t *st, int lanes)
+{
+    lcr_fx_cfg_t *copies[] = {
+        &st->csr.shadow, &st->ing.active, &st->ing.s1.cfg, &st->agc.s2.cfg, &st->agc.s3.cfg,
+        &st->nco.s4.cfg, &st->nco.s5.cfg, &st->fll.s6.cfg, &st->fll.s7.cfg, &st->pll.s6.cfg,
+        &st->pll.s7.cfg, &st->dec.s6.cfg, &st->dec.s7.cfg,
+    };
+    int log2_lanes = 0;
+
+    while ((2 << log2_lanes) <= lanes)
+        log2_lanes++;
+    for (size_t k = 0; k < sizeof(copies) / sizeof(copies[0]); k++)
+        copies[k]->reg[LCR_FX_CFG_AGC_TARGET] = 64u * (12u + (uint32_t)log2_lanes);
+}
+
+static void reset_state(lcr_fx_state_t *st, int lanes)
 {
     st->sync0 = 0;
     st->sync1 = 0;
@@ -29,6 +48,7 @@ static void reset_state(lcr_fx_state_t *st)
     lcr_fx_pll_reset(&st->pll);
     lcr_fx_decide_reset(&st->dec);
     lcr_fx_csr_reset(&st->csr);
+    reset_agc_target(st, lanes);
 }
 
 lcr_fx_t *lcr_fx_new(int lanes)
@@ -42,7 +62,7 @@ lcr_fx_t *lcr_fx_new(int lanes)
     if (!fx)
         return NULL;
     fx->lanes = lanes;
-    reset_state(&fx->cur);
+    reset_state(&fx->cur, fx->lanes);
     return fx;
 }
 
@@ -60,7 +80,7 @@ void lcr_fx_set_inputs(lcr_fx_t *fx, const lcr_fx_in_t *in)
 {
     fx->in = *in;
     if (!in->rst_n)
-        reset_state(&fx->cur);
+        reset_state(&fx->cur, fx->lanes);
 }
 
 static int in_reset(const lcr_fx_t *fx)
@@ -89,7 +109,7 @@ void lcr_fx_clock(lcr_fx_t *fx)
     lcr_fx_apb_t apb;
 
     if (!fx->in.rst_n) {
-        reset_state(&fx->cur);
+        reset_state(&fx->cur, fx->lanes);
         return;
     }
 
@@ -282,7 +302,7 @@ static uint32_t get_bits(const uint32_t *words, int lsb, int width)
 
 void lcr_fx_pack_tdata(int lanes, const lcr_fx_out_t *out, uint32_t *words)
 {
-    memset(words, 0, (size_t)(10 * lanes / 32) * sizeof(uint32_t));
+    memset(words, 0, (size_t)((10 * lanes + 31) / 32) * sizeof(uint32_t));
     for (int h = 0; h < out->beats; h++) {
         int base = h * 5 * lanes;
         for (int k = 0; k < lanes; k++) {
