@@ -83,6 +83,7 @@ void lcr_tb_model_outputs(void *handle, int *tvalid, svBitVecVal *tdata, svBitVe
     int n_tkeep = (10 * m->lanes / 8 + 31) / 32;
 
     *tvalid = m->out.m_axis_tvalid;
+    memset(words, 0, sizeof(words));
     lcr_fx_pack_tdata(m->lanes, &m->out, words);
     for (int k = 0; k < n_tdata; k++)
         tdata[k] = words[k];
@@ -194,7 +195,7 @@ int lcr_tb_stream_beat(void *handle, svBitVecVal *tdata)
     return (int)(s->beats++);
 }
 
-/* bits 0..31 of beat seq; only lanes below 32 are kept */
+/* data bits of beat seq, lane k in bit k */
 int lcr_tb_stream_bits(void *handle, int seq)
 {
     tb_stream *s = handle;

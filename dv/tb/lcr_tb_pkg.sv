@@ -1,7 +1,13 @@
 // Shared types, state and C imports of the top-level testbench
+
+// lane count of the build under test, set by make
+`ifndef LCR_TB_LANES
+`define LCR_TB_LANES 32
+`endif
+
 package lcr_tb_pkg;
 
-  localparam int LANES = 32;
+  localparam int LANES = `LCR_TB_LANES;
   localparam int IN_W = 16 * LANES;
   localparam int OUT_W = 10 * LANES;
   localparam int USER_W = 2 * (LANES + 8);
@@ -13,8 +19,8 @@ package lcr_tb_pkg;
   localparam realtime DRIVE_DELAY = 1ns;
   localparam realtime SAMPLE_DELAY = 9ns;
 
-  localparam real SYMBOL_RATE = 3.072e9;
-  localparam real BLOCK_RATE = SYMBOL_RATE / LANES;
+  localparam real BLOCK_RATE = 96.0e6;
+  localparam real SYMBOL_RATE = BLOCK_RATE * LANES;
   localparam real FREQ_LSB_HZ = SYMBOL_RATE / 4294967296.0;
   localparam real PI = 3.141592653589793;
   localparam real XI = 0.7071067811865476;
@@ -130,9 +136,15 @@ package lcr_tb_pkg;
       output int comp);
   import "DPI-C" function int lcr_tb_reg_count();
   import "DPI-C" function int lcr_tb_reg(input int id);
-  import "DPI-C" function int lcr_tb_reg_reset(input int id);
+  import "DPI-C" lcr_tb_reg_reset = function int reg_table_reset(input int id);
   import "DPI-C" function int lcr_tb_field(input int id);
   import "DPI-C" function int lcr_tb_reg_writable(input int id);
+
+  // AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N)
+  function automatic int lcr_tb_reg_reset(input int id);
+    if (id == int'(R_AGC_TARGET)) return 64 * (12 + $clog2(LANES));
+    return reg_table_reset(id);
+  endfunction
 
   function automatic int addr(reg_e id);
     return lcr_tb_reg(int'(id));

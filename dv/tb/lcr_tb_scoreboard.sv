@@ -188,7 +188,7 @@ module lcr_tb_scoreboard
     if (status[7] !== 1'b0) fail("reserved tuser bit set");
 
     // lane 0 is left out because its predecessor may have been lost
-    if (identity && status[TU_LOCKED] && bits[31:1] !== beat.bits[31:1])
+    if (identity && status[TU_LOCKED] && bits[LANES-1:1] !== beat.bits[LANES-1:1])
       fail($sformatf("beat of cycle %0d: bits 0x%08h, expected 0x%08h (lost or repeated beat)",
                      beat.cycle, bits, beat.bits));
   endtask

@@ -267,7 +267,7 @@
     if (scoreboard.soft_sum.exists(e - 1) && scoreboard.soft_sum.exists(e)) begin
       soft_before = scoreboard.soft_sum[e-1];
       soft_after = scoreboard.soft_sum[e];
-      check(soft_before > 120 && soft_after < 80,
+      check(soft_before > 120 * LANES / 32 && soft_after < 80 * LANES / 32,
             $sformatf("soft value sums %0d before and %0d from block B", soft_before,
                       soft_after));
     end else check(0, "blocks B-1 and B not seen at the output");

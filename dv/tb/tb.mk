@@ -13,15 +13,20 @@ TB_C_SOURCES := -I sw -I dv/model $(TB_DIR)/lcr_tb_dpi.c $(TB_DIR)/lcr_tb_dpi_un
 
 TEST ?= smoke
 SEED ?= 1
-TB_LOG = $(TB_BUILD)/$(TEST)_$(SEED).log
+LANES ?= 32
+
+# runs of a reduced build keep their logs apart from the full-size ones
+TB_LANE_TAG = $(if $(filter-out 32,$(LANES)),_lanes$(LANES))
+TB_LOG = $(TB_BUILD)/$(TEST)$(TB_LANE_TAG)_$(SEED).log
+TB_DEFINES = $(call sim_define,LCR_TB_LANES,$(LANES))
 TB_PLUSARGS = +TEST=$(TEST) +SEED=$(SEED) $(if $(DF_MHZ),+DF_MHZ=$(DF_MHZ)) \
   $(if $(ESN0_DB),+ESN0_DB=$(ESN0_DB)) $(if $(BLT),+BLT=$(BLT)) $(if $(NSYM),+NSYM=$(NSYM)) \
   $(if $(NOMODEL),+NOMODEL)
 
 # XINIT=1 starts every register of the DUT from random values
 TB_COMMAND = $(if $(XINIT),\
-  $(call sim_run_xinit,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_DUT),$(TB_PLUSARGS)),\
-  $(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_PLUSARGS)))
+  $(call sim_run_xinit,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_DUT),$(TB_DEFINES) $(TB_PLUSARGS)),\
+  $(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_DEFINES) $(TB_PLUSARGS)))
 
 # CI runs, each a test, a seed and its arguments, with the seed naming the log. The bounds
 # behind them:
