@@ -75,12 +75,35 @@ TB_RUN_misc_1 := TEST=misc SEED=1
 TB_RUN_modes_1 := TEST=modes SEED=1
 TB_RUN_nco_1 := TEST=nco SEED=1
 
+# Runs of the 8-lane build, which is the size that goes through layout and netlist
+# simulation. Offsets are in Hz at 768 MBaud: the pull-in at 2.5 MHz takes the same
+# number of symbols by (8) as 10 MHz does at 32 lanes.
+TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
+  lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_handoff_1
+TB_RUN_lanes8_smoke_1 := TEST=smoke SEED=1 NSYM=131072 LANES=8
+TB_RUN_lanes8_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1 LANES=8
+TB_RUN_lanes8_latency_1 := TEST=latency SEED=1 NSYM=160000 LANES=8
+TB_RUN_lanes8_errors_1 := TEST=errors SEED=1 LANES=8
+TB_RUN_lanes8_reset_1 := TEST=reset SEED=1 LANES=8
+TB_RUN_lanes8_pullin_5 := TEST=pullin SEED=5 DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 LANES=8
+TB_RUN_lanes8_variance_1 := TEST=variance SEED=1 BLT=0.001 ESN0_DB=10 NSYM=1048576 LANES=8
+TB_RUN_lanes8_handoff_1 := TEST=handoff SEED=1 LANES=8
+
 # Acquisition sweep of Target 2: 20 seeds with offsets spread evenly over -300 to +300 MHz
 # at 10 dB. It runs without the model, which the acquire runs above compare.
 SWEEP_SEEDS := $(shell seq 1 20)
 sweep_offset = $(shell awk 'BEGIN { printf "%.2f", -300 + 600 * ($(1) - 1) / 19 }')
 
-.PHONY: sim test-top acquire-sweep
+# make test-top runs the CI runs and the sweep's seeds side by side, TB_JOBS at a time,
+# longest first. Each run leaves its log, a .out file with what make sim printed and a
+# .status file holding pass or fail.
+TB_JOBS ?= $(shell nproc)
+TB_CI_DIR := $(TB_BUILD)/ci
+TB_CI_RUNS := $(TB_TESTS) $(TB_TESTS_LANES8)
+TB_CI_LONG := $(filter variance_5 acquire_3 acquire_4 latency_1,$(TB_CI_RUNS))
+TB_CI_SHORT := $(filter-out $(TB_CI_LONG),$(TB_CI_RUNS))
+
+.PHONY: sim test-top acquire-sweep sweep-runs sweep-summary
 
 # A run passes only with a zero exit and a PASS line in its log.
 sim:
@@ -91,29 +114,60 @@ sim:
 	  echo "$(TEST) seed $(SEED) failed, log in $(TB_LOG)"; exit 1; fi
 
 test-top:
+	@rm -rf $(TB_CI_DIR) $(TB_BUILD)/sweep_*.status; mkdir -p $(TB_CI_DIR)
+	@$(MAKE) --no-print-directory -k -j $(TB_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix ci-run-,$(TB_CI_LONG)) $(addprefix sweep-seed-,$(SWEEP_SEEDS)) \
+	  $(addprefix ci-run-,$(TB_CI_SHORT)) || true
 	@pass=0; fail=0; \
-	$(foreach run,$(TB_TESTS),\
-	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sim $(TB_RUN_$(run)); then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); fi;) \
-	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) acquire-sweep; then pass=$$((pass + 1)); \
-	else fail=$$((fail + 1)); fi; \
+	$(foreach run,$(TB_CI_RUNS),\
+	  if [ "$$(cat $(TB_CI_DIR)/$(run).status 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAILED $(run): $(TB_RUN_$(run))"; \
+	    sed 's/^/  /' $(TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
+	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-summary; then \
+	  pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# Each run prints one ACQUIRE line. A run that lacks it, fails a check or exits with an
-# error counts against the sweep.
-acquire-sweep:
+define ci_run_rule
+ci-run-$(1):
+	@mkdir -p $$(TB_CI_DIR)
+	@$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) sim $$(TB_RUN_$(1)) \
+	  > $$(TB_CI_DIR)/$(1).out 2>&1; \
+	if [ $$$$? -eq 0 ]; then echo pass > $$(TB_CI_DIR)/$(1).status; echo "pass $(1)"; \
+	else echo fail > $$(TB_CI_DIR)/$(1).status; echo "FAIL $(1)"; fi
+endef
+$(foreach run,$(TB_CI_RUNS),$(eval $(call ci_run_rule,$(run))))
+
+# One seed of the sweep. A run that lacks its ACQUIRE line, fails a check or exits with
+# an error counts against the sweep.
+sweep-seed-%:
 	@mkdir -p $(TB_BUILD)
-	@rm -f $(TB_BUILD)/sweep.txt; misses=0; \
-	$(foreach s,$(SWEEP_SEEDS),\
-	  log=$(TB_BUILD)/sweep_$(s).log; \
-	  $(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(s),+TEST=acquire +SEED=$(s) +DF_MHZ=$(call sweep_offset,$(s)) +ESN0_DB=10 +NOMODEL) > $$log 2>&1; \
-	  status=$$?; line=$$(grep -m1 '^ACQUIRE' $$log); \
-	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $$log || [ -z "$$line" ]; then \
-	    misses=$$((misses + 1)); \
-	    echo "failed: seed $(s), $(call sweep_offset,$(s)) MHz, exit status $$status: $${line:-no result}, log in $$log"; \
-	  else echo "$$line" >> $(TB_BUILD)/sweep.txt; fi;) \
+	@log=$(TB_BUILD)/sweep_$*.log; \
+	$(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$*,+TEST=acquire +SEED=$* +DF_MHZ=$(call sweep_offset,$*) +ESN0_DB=10 +NOMODEL) > $$log 2>&1; \
+	status=$$?; line=$$(grep -m1 '^ACQUIRE' $$log); \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS' $$log || [ -z "$$line" ]; then \
+	  echo "failed: seed $*, $(call sweep_offset,$*) MHz, exit status $$status: $${line:-no result}, log in $$log" \
+	    > $(TB_BUILD)/sweep_$*.status; \
+	else echo "$$line" > $(TB_BUILD)/sweep_$*.status; fi
+
+sweep-runs: $(addprefix sweep-seed-,$(SWEEP_SEEDS))
+
+sweep-summary:
+	@misses=0; rm -f $(TB_BUILD)/sweep.txt; \
+	for s in $(SWEEP_SEEDS); do \
+	  line=$$(cat $(TB_BUILD)/sweep_$$s.status 2>/dev/null); \
+	  case "$$line" in \
+	    ACQUIRE*) echo "$$line" >> $(TB_BUILD)/sweep.txt ;; \
+	    "") misses=$$((misses + 1)); echo "failed: seed $$s, no result" ;; \
+	    *) misses=$$((misses + 1)); echo "$$line" ;; \
+	  esac; \
+	done; \
 	worst=$$(sort -t' ' -k8,8n $(TB_BUILD)/sweep.txt 2>/dev/null | tail -n 1); \
-	echo "acquisition sweep, model compare off (+NOMODEL): $$((20 - misses)) of 20 seeds passed, each locking within 2^18 symbols"; \
+	echo "acquisition sweep, model compare off (+NOMODEL): $$(($(words $(SWEEP_SEEDS)) - misses)) of $(words $(SWEEP_SEEDS)) seeds passed, each locking within 2^18 symbols"; \
 	echo "worst case: $${worst:-none}"; \
 	[ $$misses -eq 0 ]
+
+acquire-sweep:
+	@rm -f $(TB_BUILD)/sweep_*.status
+	@$(MAKE) --no-print-directory -k -j $(TB_JOBS) -f $(firstword $(MAKEFILE_LIST)) sweep-runs || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-summary
