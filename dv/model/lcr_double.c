@@ -137,24 +137,24 @@ void lcr_loop_block(lcr_loop *loop, const double i[], const double q[])
 }
 
 /* Theory */
-static double natural_rad_s(double blt, double xi)
+static double natural_rad_s(double blt, double xi, double fs)
 {
     double wnt = 2.0 * blt / (xi + 1.0 / (4.0 * xi));
 
-    return wnt * LCR_CHANNEL_FS;
+    return wnt * fs;
 }
 
 /* Tp = 8 (pi df)^2 / (xi wn^3), df in Hz and wn in rad/s, as the reference evaluates it */
-double lcr_pullin_theory(double blt, double xi, double df_hz)
+double lcr_pullin_theory(double blt, double xi, double df_hz, double fs)
 {
-    double wn = natural_rad_s(blt, xi);
+    double wn = natural_rad_s(blt, xi, fs);
 
     return 8.0 * (PI * df_hz) * (PI * df_hz) / (xi * wn * wn * wn);
 }
 
-double lcr_pullout_rad_s(double blt, double xi)
+double lcr_pullout_rad_s(double blt, double xi, double fs)
 {
-    return 1.24 * natural_rad_s(blt, xi) * (1.0 / sqrt(2.0) + 0.74 * xi);
+    return 1.24 * natural_rad_s(blt, xi, fs) * (1.0 / sqrt(2.0) + 0.74 * xi);
 }
 
 /* Equation (12) read as a penalty: BLT / rho * (1 + 1 / (2 rho)) */
@@ -349,12 +349,13 @@ void lcr_run_pullin(const lcr_run_config *run, lcr_pullin_result *result)
 {
     lcr_loop loop;
     lcr_channel *ch = setup_channel(run);
-    double wn = natural_rad_s(run->blt, run->xi);
-    double tp = lcr_pullin_theory(run->blt, run->xi, run->df_hz);
-    double hold_s = tp + 65536.0 / LCR_CHANNEL_FS;
+    double fs = lcr_channel_symbol_rate(run->lanes);
+    double wn = natural_rad_s(run->blt, run->xi, fs);
+    double tp = lcr_pullin_theory(run->blt, run->xi, run->df_hz, fs);
+    double hold_s = tp + 65536.0 / fs;
     double run_s = 4.0 * tp + hold_s;
-    int64_t blocks = (int64_t)ceil(run_s * LCR_CHANNEL_FS / run->lanes);
-    double block_s = run->lanes / LCR_CHANNEL_FS;
+    int64_t blocks = (int64_t)ceil(run_s * fs / run->lanes);
+    double block_s = run->lanes / fs;
     double alpha = block_s * run->xi * wn;
     double i[LCR_CHANNEL_MAX_LANES], q[LCR_CHANNEL_MAX_LANES];
     double average = run->df_hz, tolerance = PULLIN_TOLERANCE * fabs(run->df_hz);
@@ -374,7 +375,7 @@ void lcr_run_pullin(const lcr_run_config *run, lcr_pullin_result *result)
         track_phase(&tracker, lcr_channel_phase(ch, 0) - loop.lane_phase[0]);
 
         error_hz = lcr_channel_frequency(ch, run->lanes - 1)
-                 - lcr_loop_frequency(&loop) * LCR_CHANNEL_FS;
+                 - lcr_loop_frequency(&loop) * fs;
         average += alpha * (error_hz - average);
         if (fabs(average) > tolerance)
             last_outside = b + 1;
@@ -389,7 +390,7 @@ void lcr_run_pullin(const lcr_run_config *run, lcr_pullin_result *result)
         result->tp_measured_s = -1.0;
     result->final_error_hz = average;
     result->tolerance_hz = tolerance;
-    result->pullout_rad_s = lcr_pullout_rad_s(run->blt, run->xi);
+    result->pullout_rad_s = lcr_pullout_rad_s(run->blt, run->xi, fs);
     result->pullout_hz = result->pullout_rad_s / TWO_PI;
     result->slips = tracker.slips;
     lcr_channel_free(ch);
@@ -500,6 +501,7 @@ double lcr_run_drive(const lcr_run_config *run)
     double i[LCR_CHANNEL_MAX_LANES], q[LCR_CHANNEL_MAX_LANES];
     int64_t blocks = (run->nsym + run->lanes - 1) / run->lanes;
     int64_t warm = blocks / 8;
+    double fs = lcr_channel_symbol_rate(run->lanes);
     double start = 0.0, drive;
 
     setup_loop(run, &loop);
@@ -512,8 +514,7 @@ double lcr_run_drive(const lcr_run_config *run)
     }
 
     /* cycles per symbol over seconds, in Hz per second */
-    drive = (loop.held_dnu_sum - start) * LCR_CHANNEL_FS
-          / (blocks * run->lanes / LCR_CHANNEL_FS);
+    drive = (loop.held_dnu_sum - start) * fs / (blocks * run->lanes / fs);
     lcr_channel_free(ch);
     return run->df_hz < 0.0 ? -drive : drive;
 }

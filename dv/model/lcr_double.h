@@ -102,8 +102,9 @@ double lcr_loop_bandwidth(const lcr_run_config *run, double wnt_scale);
 /* wnT scale at which lcr_loop_bandwidth equals run->blt */
 double lcr_bandwidth_scale(const lcr_run_config *run);
 
-double lcr_pullin_theory(double blt, double xi, double df_hz);
-double lcr_pullout_rad_s(double blt, double xi);
+/* fs is the symbol rate, 96 MHz times the lane count */
+double lcr_pullin_theory(double blt, double xi, double df_hz, double fs);
+double lcr_pullout_rad_s(double blt, double xi, double fs);
 double lcr_variance_theory(double blt, double esn0_db);
 
 void lcr_run_pullin(const lcr_run_config *run, lcr_pullin_result *result);
