@@ -397,6 +397,22 @@ The critical Es/N0 at BLT 0.0005 (``--report critical --from -4 --to -16 --step 
 2^21 symbols a step, lock lost at the first slip) is -11.5 dB for both the serial and the
 block loop, where the reference observes about -8 dB. Lock held at -11.0 dB.
 
+The gains are per symbol, so they do not depend on the lane count. K1 and K2 come from
+BLT and xi through wnT, with T the symbol period, and the coefficient routine takes no
+N: KP, KI and COMP hold the same codes at every N. The block loop applies Kp and Ki once
+per block to the sum E of N lane errors, which for a small N wnT is the serial loop's N
+steps taken together. S grows with N just as E does, so COMP_M stays put, and the N in
+front of W is the integrator's phase over the N symbols of a block. Two things do change
+with N. The loop delay of 6 blocks is 6N symbols (48 at N = 8), and the symbol rate is
+N times 96 MHz, so a bandwidth in Hz scales with N and a pull-in from f at N = 8 takes
+as many symbols as one from 4f at N = 32.
+
+With ``--lanes 8`` the model confirms this at BLT 0.001 and 10 dB. Pull-in from 2.5 MHz
+takes 0.88 times (8) (229.8 us) and from 10 MHz 1.03 times (3.68 ms). Over 2^24 symbols
+the variance is +0.10 dB over (12) with compensation and +0.45 dB without, against
++0.85 and +2.75 dB at 32 lanes, because the shorter delay leaves less excess bandwidth.
+Without compensation the 2.5 MHz pull-in still fails.
+
 Acquisition sequencer
 ---------------------
 
