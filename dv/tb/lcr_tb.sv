@@ -144,7 +144,7 @@ module lcr_tb;
   real esn0_db = 10.0;
   real blt = 0.001;
   longint nsym = 131072;
-  int agc_tol = 48;
+  int agc_tol = int'(48.0 * $sqrt(32.0 / LANES));
   bit nomodel;
   bit df_given, esn0_given, blt_given, nsym_given;
 
@@ -236,7 +236,8 @@ module lcr_tb;
 
   // The log2 block power of 32 lanes varies by about 7 LSB rms at 10 dB and 16 LSB at
   // -5 dB, so the reset TOL of 10 seldom holds for SETTLE_N blocks in a row. We widen it
-  // to 48 unless +AGC_TOL says otherwise.
+  // to 48 unless +AGC_TOL says otherwise, and by sqrt(32 / N) for fewer lanes, whose
+  // block power spreads that much more.
   task automatic program_agc();
     write(R_AGC_LOOP, field_put(lcr_tb_reg_reset(int'(R_AGC_LOOP)), F_AGC_TOL, agc_tol));
   endtask

@@ -21,6 +21,10 @@ package lcr_tb_pkg;
 
   localparam real BLOCK_RATE = 96.0e6;
   localparam real SYMBOL_RATE = BLOCK_RATE * LANES;
+
+  // Offsets in Hz scale with the symbol rate, and Doppler rates with its square, so a test
+  // written for 32 lanes keeps its figures per symbol in a reduced build.
+  localparam real RATE_SCALE = LANES / 32.0;
   localparam real FREQ_LSB_HZ = SYMBOL_RATE / 4294967296.0;
   localparam real PI = 3.141592653589793;
   localparam real XI = 0.7071067811865476;

@@ -400,9 +400,9 @@
     int slips, soft_before, soft_after;
     bit found;
 
-    if (!df_given) df_mhz = 2.0;
+    if (!df_given) df_mhz = 2.0 * RATE_SCALE;
     if (!esn0_given) esn0_db = 10.0;
-    ramp_hz_s = 5.0e10;
+    ramp_hz_s = 5.0e10 * RATE_SCALE * RATE_SCALE;
     rate = rate_code(ramp_hz_s);
     watchdog = 200000;
 
@@ -767,14 +767,14 @@
     real df_fll, df_pll, f_error;
     int kp, ki, comp;
 
-    df_fll = df_given ? df_mhz : 30.0;
-    df_pll = -8.0;
+    df_fll = df_given ? df_mhz : 30.0 * RATE_SCALE;
+    df_pll = -8.0 * RATE_SCALE;
     if (!esn0_given) esn0_db = 10.0;
     run = 8000;
     watchdog = 400000;
 
     // FLL against a 10 MHz clamp from +30 MHz
-    small_clamp = freq_code(10.0e6);
+    small_clamp = freq_code(10.0e6 * RATE_SCALE);
     power_on_reset();
     program_agc();
     write(R_FREQ_CLAMP, small_clamp);
@@ -794,7 +794,7 @@
                                         locked_cycles));
 
     // PLL alone against a 3 MHz clamp from -8 MHz, then released
-    small_clamp = freq_code(3.0e6);
+    small_clamp = freq_code(3.0e6 * RATE_SCALE);
     power_on_reset();
     program_agc();
     loop_cfg = mask(F_LOOP_FLL_DISABLE);
@@ -824,11 +824,12 @@
           $sformatf("%0d bit errors in %0d bits after release, bound %0d", scoreboard.bit_errors,
                     scoreboard.bits_checked, bound));
     f_error = nco_freq_hz() - df_pll * 1.0e6;
-    check(magnitude(f_error) < 1.0e6, $sformatf("NCO %.0f Hz from the offset", f_error));
+    check(magnitude(f_error) < 1.0e6 * RATE_SCALE,
+          $sformatf("NCO %.0f Hz from the offset", f_error));
 
     figures = $sformatf(
-        "FLL from %.0f MHz held at exactly the 10 MHz clamp with no lock, PLL alone from %.0f MHz held at the 3 MHz clamp (%0d crossings, at most %0d LSB beyond, each pulled back exactly), after release lock with %0d bit errors in %0d bits (bound %0d)",
-        df_fll, df_pll, clamp_crossings, clamp_max_excess, scoreboard.bit_errors,
+        "FLL from %.1f MHz held at exactly the %.1f MHz clamp with no lock, PLL alone from %.1f MHz held at the %.2f MHz clamp (%0d crossings, at most %0d LSB beyond, each pulled back exactly), after release lock with %0d bit errors in %0d bits (bound %0d)",
+        df_fll, 10.0 * RATE_SCALE, df_pll, 3.0 * RATE_SCALE, clamp_crossings, clamp_max_excess, scoreboard.bit_errors,
         scoreboard.bits_checked, bound);
   endtask
 
@@ -1065,7 +1066,7 @@
 
     // one jump inside a beat and one on a beat boundary
     base_seq = seq_ring[(cycle-1)%8] + 64;
-    jump_symbols[0] = (base_seq + 100) * LANES + 13;
+    jump_symbols[0] = (base_seq + 100) * LANES + 13 % LANES;
     jump_symbols[1] = (base_seq + 2000) * LANES;
     foreach (jump_symbols[k]) void'(lcr_tb_stream_add_phase_jump(stream, jump_symbols[k], 0.5));
     tick(16);
@@ -1090,8 +1091,8 @@
           $sformatf("pi jumps counted as %0d positive and %0d negative slips", pos1 - pos0,
                     neg1 - neg0));
     figures = $sformatf(
-        "two pi jumps (symbol %0d, lane 13, and %0d, lane 0) cost %0d decoded bits in %0d, each at its jump, lock held",
-        jump_symbols[0], jump_symbols[1], scoreboard.bit_errors, scoreboard.bits_checked);
+        "two pi jumps (symbol %0d, lane %0d, and %0d, lane 0) cost %0d decoded bits in %0d, each at its jump, lock held",
+        jump_symbols[0], 13 % LANES, jump_symbols[1], scoreboard.bit_errors, scoreboard.bits_checked);
   endtask
 
   // PPS capture
