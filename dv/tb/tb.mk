@@ -76,10 +76,14 @@ TB_RUN_modes_1 := TEST=modes SEED=1
 TB_RUN_nco_1 := TEST=nco SEED=1
 
 # Runs of the 8-lane build, which is the size that goes through layout and netlist
-# simulation. Offsets are in Hz at 768 MBaud: the pull-in at 2.5 MHz takes the same
-# number of symbols by (8) as 10 MHz does at 32 lanes.
+# simulation, with the bounds above. Offsets are in Hz at 768 MBaud: the pull-in from
+# 2.5 MHz takes as many symbols by (8) as 10 MHz does at 32 lanes, and 75 MHz is the
+# same share of fs/4 as 300 MHz at 32 lanes. At -5 dB 2^20 symbols keep lock over as
+# many clocks as 2^22 do at 32 lanes.
 TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
-  lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_handoff_1
+  lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
+  lanes8_acquire_4 lanes8_doppler_1 lanes8_handoff_1 lanes8_clamp_1 lanes8_fade_11 \
+  lanes8_pijump_1 lanes8_misc_1 lanes8_modes_1 lanes8_nco_1
 TB_RUN_lanes8_smoke_1 := TEST=smoke SEED=1 NSYM=131072 LANES=8
 TB_RUN_lanes8_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1 LANES=8
 TB_RUN_lanes8_latency_1 := TEST=latency SEED=1 NSYM=160000 LANES=8
@@ -87,7 +91,17 @@ TB_RUN_lanes8_errors_1 := TEST=errors SEED=1 LANES=8
 TB_RUN_lanes8_reset_1 := TEST=reset SEED=1 LANES=8
 TB_RUN_lanes8_pullin_5 := TEST=pullin SEED=5 DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 LANES=8
 TB_RUN_lanes8_variance_1 := TEST=variance SEED=1 BLT=0.001 ESN0_DB=10 NSYM=1048576 LANES=8
+TB_RUN_lanes8_variance_5 := TEST=variance SEED=5 BLT=0.0005 ESN0_DB=-5 NSYM=1048576 LANES=8
+TB_RUN_lanes8_acquire_3 := TEST=acquire SEED=3 DF_MHZ=75 ESN0_DB=10 LANES=8
+TB_RUN_lanes8_acquire_4 := TEST=acquire SEED=4 DF_MHZ=-75 ESN0_DB=10 LANES=8
+TB_RUN_lanes8_doppler_1 := TEST=doppler SEED=1 LANES=8
 TB_RUN_lanes8_handoff_1 := TEST=handoff SEED=1 LANES=8
+TB_RUN_lanes8_clamp_1 := TEST=clamp SEED=1 LANES=8
+TB_RUN_lanes8_fade_11 := TEST=fade SEED=11 ESN0_DB=6 LANES=8
+TB_RUN_lanes8_pijump_1 := TEST=pijump SEED=1 LANES=8
+TB_RUN_lanes8_misc_1 := TEST=misc SEED=1 LANES=8
+TB_RUN_lanes8_modes_1 := TEST=modes SEED=1 LANES=8
+TB_RUN_lanes8_nco_1 := TEST=nco SEED=1 LANES=8
 
 # Acquisition sweep of Target 2: 20 seeds with offsets spread evenly over -300 to +300 MHz
 # at 10 dB. It runs without the model, which the acquire runs above compare.
