@@ -36,6 +36,12 @@ Every test is self-checking and runs with a fixed seed. ``make test`` runs the m
 self-checks and the short top-level runs, and ``make sim TEST=name`` runs one test with
 its full parameters.
 
+``make test-top`` starts the CI runs and the 20 seeds of the sweep side by side, as many
+at a time as the machine has cores (``TB_JOBS`` sets another count). Every run keeps its
+log in ``build/tb``, and what ``make sim`` printed for it goes to ``build/tb/ci``. At the
+end the target prints the lines of every failed run and ``N passed, M failed``, and it
+fails if any run did.
+
 ===========  =====================================================  =================
 test         what it checks                                         target or row
 ===========  =====================================================  =================
@@ -90,6 +96,48 @@ gate on clean signals and on noise.
 
 Counter saturation cannot be reached by traffic in simulation. It is covered by the
 formal proof of the register block.
+
+Reduced-size runs
+-----------------
+
+Layout runs at 8 lanes, so the testbench also runs the 8-lane build, against the model
+at 8 lanes every clock. ``make sim TEST=name LANES=8`` selects it, and the default stays
+at 32. The symbol rate is then 768 MBaud, a quarter of the full block's. The tests derive
+their settings from the lane count: offsets written into a test scale with the symbol
+rate and Doppler rates with its square, so a run keeps its figures per symbol, and block
+counts, bit-error bounds, soft-value sums and the AGC tolerance follow N. Offsets given
+on the command line are taken as they are, in Hz.
+
+``make test-top`` runs these 8-lane runs beside the 32-lane ones, each with the bounds of
+its 32-lane counterpart:
+
+===============  =========================================================================
+run              settings at 8 lanes
+===============  =========================================================================
+smoke            2^17 symbols at 10 dB, and 2^16 from a random register state
+latency          stalls of 1 to 8 clocks, overflow and drops, 20,000 clocks of sparse stalls
+errors           a missing beat, COMMIT mid-traffic, wait states during a commit, W1C races
+reset            reset mid-traffic with an access and a beat in the first cycle after it
+pullin           PLL alone from 2.5 MHz at BLT 0.001, 176,000 symbols by (8), the same
+                 count as 10 MHz at 32 lanes
+variance         BLT 0.001 at 10 dB over 2^20 symbols, and lock held at -5 dB over 2^20
+acquire          plus and minus 75 MHz, the same share of fs/4 as 300 MHz at 32 lanes
+doppler, clamp,  as at 32 lanes, with offsets, clamps and ramps scaled
+handoff, fade,
+pijump
+misc, modes,     as at 32 lanes
+nco
+===============  =========================================================================
+
+The acquisition sweep and the statistical variance runs at 0 dB and at BLT 0.0005 run at
+32 lanes only. The sweep's plus and minus 300 MHz lie beyond fs/4 (192 MHz) at 8 lanes,
+where the FLL is ambiguous, and the 75 MHz runs above cover its range at that size. The
+coverage build and the mutant runs also stay at 32 lanes, as do the unit testbenches of
+lcr_pll and lcr_fll, whose lane count is their own.
+
+The loop gains do not depend on N, as ``architecture.rst`` explains, so the 8-lane runs
+program the same KP, KI and COMP codes. AGC_TARGET is the one register whose reset
+value follows N, and the testbench expects 0x3C0 at 8 lanes.
 
 Formal proofs
 -------------

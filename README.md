@@ -53,6 +53,7 @@ whose loop delay is compensated, and sends out differentially decoded hard bits 
 ```
 make lint test elab coverage formal mutants   # the CI checks
 make sim TEST=smoke SEED=1               # one top-level test, see doc/verification.rst
+make sim TEST=smoke SEED=1 LANES=8       # the same at 8 lanes, the size that layout takes
 make sim TEST=pullin DF_MHZ=5 BLT=0.001 ESN0_DB=10
 make sim TEST=variance BLT=0.0005 ESN0_DB=10 NSYM=4194304
 make synth                               # full-size synthesis and timing at 96 MHz
