@@ -25,7 +25,7 @@ include tools/tools.mk
 
 help:
 	@echo "make lint test elab coverage formal mutants   CI checks"
-	@echo "make sim TEST=name [SEED=n DF_MHZ=x ESN0_DB=x BLT=x NSYM=n]"
+	@echo "make sim TEST=name [SEED=n DF_MHZ=x ESN0_DB=x BLT=x NSYM=n LANES=8]"
 	@echo "make acquire-sweep     20-seed acquisition over +-300 MHz"
 	@echo "make synth             full-size synthesis and timing at 96 MHz"
 	@echo "make model-check       double-precision loop model self-check"
