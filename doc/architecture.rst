@@ -172,9 +172,9 @@ block m uses ``delta_{m-6}`` and the integrator after block m - 6, so the block 
 * ``f_m = f_eph(m) + f_fll(m) + nu_{m-6}``.
 
 The loop delay L from a block's rotation to the first rotation that uses its error is 6
-blocks. The plan counted 5, which would need delta to enter the lane-phase sum in the
-clock that forms it. We register delta instead, because the lane-phase stage is already
-the longest sum in the datapath.
+blocks, as the specification allows. A delay of 5 would need delta to enter the
+lane-phase sum in the clock that forms it. We register delta instead, because the
+lane-phase stage is already the longest sum in the datapath.
 
 Table and rotation (edge 4 lookup and products, edge 5 result). With ``q = idx[9:8]`` and
 ``a = idx[7:0]``, ``SIN_Q[a] = round(256 sin(2 pi a / 1024))`` and

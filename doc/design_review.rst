@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who
-worked concrete cases through it. Each row is a fault they could show, with its failing
-case, its severity, the fix taken into the design and the test or run that covers it.
-Rows 12 and 13 came from later reviews of the plan and of changes to it. Each covering
-test named here exists and runs in ``make test``.
+The architecture was reviewed before design work by reviewers who had no part in it
+and who worked concrete cases through it. Each row is a fault they could show, with its
+failing case, its severity, the fix taken into the design and the test or run that
+covers it. Rows 12 and 13 came from later reviews of the architecture and of changes to
+it. Each covering test named here exists and runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -104,8 +104,8 @@ test named here exists and runs in ``make test``.
      - ``build/lcr_ref --coeffs`` (Table I check in ``make model-check``); pull-in and
        variance runs
    * - 12
-     - Loop delay as planned (5 blocks): delta would have to enter the lane-phase sum in
-       the clock that forms it, on top of the longest sum of the datapath.
+     - Loop delay of 5 blocks: delta would have to enter the lane-phase sum in the clock
+       that forms it, on top of the longest sum of the datapath.
      - medium
      - delta is registered, so the loop delay is 6 blocks and the compensation sums the
        five previous corrections. The double model runs the block form with L = 6.
