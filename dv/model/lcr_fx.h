@@ -74,6 +74,10 @@ typedef struct {
     lcr_fx_slot_obs_t rot_s5;           /* 10-bit samples */
 
     uint32_t pll_delta;
+    int pll_sens_s6[LCR_FX_MAX_LANES];  /* s of each lane, signed */
+    int pll_power_s6[LCR_FX_MAX_LANES]; /* b */
+    int pll_cross_s6[LCR_FX_MAX_LANES]; /* c */
+    int pll_sens_sum_s7;                /* S, signed */
     uint64_t pll_nu;                    /* low 48 bits */
     int pll_state;
     int pll_gear_trk;
@@ -188,6 +192,7 @@ enum {
     LCR_FX_AGC_FADE,
     LCR_FX_AGC_FADE_START,
     LCR_FX_AGC_FADE_END,
+    LCR_FX_PLL_SENS_SUM_S7,             /* sign-extended to 32 bits */
     LCR_FX_OBS_COUNT
 };
 
@@ -225,6 +230,8 @@ void lcr_fx_pack_tuser(int lanes, const lcr_fx_out_t *out, uint32_t *words);
 /* lane k at [16k+15:16k] (8-bit) or [20k+19:20k] (10-bit), I low */
 void lcr_fx_pack_slot(int lanes, int sample_bits, const lcr_fx_slot_obs_t *slot,
                       uint32_t *words);
+/* lane k at [width k + width - 1 : width k], two's complement */
+void lcr_fx_pack_lanes(int lanes, int width, const int *values, uint32_t *words);
 void lcr_fx_unpack_tdata(int lanes, const uint32_t *words, lcr_fx_in_t *in);
 
 #ifdef __cplusplus

@@ -20,24 +20,19 @@ static void decide_symbols(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
     dec->s6 = nco->s5;
     for (int k = 0; k < fx->lanes; k++) {
         int i = nco->out_i[k];
-        int q = nco->out_q[k];
         int mag = i < 0 ? -i : i;
         int r = (mag * scale) >> 10;
-        int i3 = (int)lcr_fx_asr(i, 3);
-        int q3 = (int)lcr_fx_asr(q, 3);
 
         dec->hard[k] = i < 0;
         dec->rel[k] = r > 15 ? 15 : r;
         dec->sym_erased[k] = dec->rel[k] < threshold;
-        dec->det_a[k] = i3 * i3 - q3 * q3;
-        dec->det_b[k] = i3 * i3 + q3 * q3;
-        dec->det_c[k] = 2 * i3 * q3;
     }
 }
 
 static void decide_decode(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
 {
     const lcr_fx_decide_t *cur = &fx->cur.dec;
+    const lcr_fx_pll_t *pll = &fx->cur.pll;
     const lcr_fx_tag_t *tag = &cur->s6;
     int lanes = fx->lanes;
     int lost = tag->first || tag->gap;
@@ -56,9 +51,9 @@ static void decide_decode(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
         beat->bit[k] = (uint8_t)(cur->hard[k] ^ prev_hard);
         beat->soft[k] = erased ? 0 : (uint8_t)(cur->rel[k] < prev_rel ? cur->rel[k] : prev_rel);
         beat->erased[k] = (uint8_t)erased;
-        dec->sum_a += cur->det_a[k];
-        dec->sum_b += cur->det_b[k];
-        dec->sum_c += cur->det_c[k];
+        dec->sum_a += pll->sens[k];
+        dec->sum_b += pll->power[k];
+        dec->sum_c += pll->cross[k];
     }
 
     if (cur->locked)

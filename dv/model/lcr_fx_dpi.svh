@@ -70,7 +70,8 @@ typedef enum int {
   LCR_FX_PLL_FLL_RESTART = 63,
   LCR_FX_AGC_FADE = 64,
   LCR_FX_AGC_FADE_START = 65,
-  LCR_FX_AGC_FADE_END = 66
+  LCR_FX_AGC_FADE_END = 66,
+  LCR_FX_PLL_SENS_SUM_S7 = 67
 } lcr_fx_obs_id_e;
 
 import "DPI-C" function chandle lcr_fx_dpi_new(input int lanes);
@@ -110,5 +111,8 @@ import "DPI-C" function int lcr_fx_dpi_obs(input chandle model, input int id);
 import "DPI-C" function void lcr_fx_dpi_obs_ing_data(input chandle model, output bit [511:0] data);
 import "DPI-C" function void lcr_fx_dpi_obs_agc_data(input chandle model, output bit [639:0] data);
 import "DPI-C" function void lcr_fx_dpi_obs_rot_data(input chandle model, output bit [639:0] data);
+// which: 0 pll_sens_s6, 1 pll_power_s6, 2 pll_cross_s6
+import "DPI-C" function void lcr_fx_dpi_obs_pll_lanes(input chandle model, input int which,
+                                                      output bit [447:0] data);
 
 `endif

@@ -251,10 +251,12 @@ typedef struct {
 typedef struct {
     lcr_fx_tag_t s6;
     int eps[LCR_FX_MAX_LANES];
-    int sens[LCR_FX_MAX_LANES];
+    int sens[LCR_FX_MAX_LANES];         /* s, which is also the lock detector's a */
+    int power[LCR_FX_MAX_LANES];        /* b */
+    int cross[LCR_FX_MAX_LANES];        /* c */
     lcr_fx_tag_t s7;
     int64_t error_sum;
-    int64_t sens_hat;
+    int64_t sens_sum;
     int32_t delta[LCR_FX_DELTA_HISTORY];   /* delta[0] is pll_delta */
     int64_t nu_step[LCR_FX_DELTA_HISTORY]; /* dv of the same slots */
     int64_t nu;                             /* 48 bits, sign-extended */
@@ -279,9 +281,6 @@ typedef struct {
     int hard[LCR_FX_MAX_LANES];
     int rel[LCR_FX_MAX_LANES];
     int sym_erased[LCR_FX_MAX_LANES];
-    int det_a[LCR_FX_MAX_LANES];
-    int det_b[LCR_FX_MAX_LANES];
-    int det_c[LCR_FX_MAX_LANES];
     int pred_hard;
     int pred_rel;
     int pred_erased;
@@ -414,9 +413,12 @@ void lcr_fx_rotate(int xi, int xq, int idx, int *yi, int *yq);
 uint32_t lcr_fx_lane_index(uint32_t phase);
 int lcr_fx_pll_eps(int i, int q, int linear);
 int lcr_fx_pll_sens(int i, int q);
-int64_t lcr_fx_pll_shat(int64_t sens_sum, int comp_m);
+int lcr_fx_pll_power(int i, int q);
+int lcr_fx_pll_cross(int i, int q);
+int64_t lcr_fx_pll_scaled_sens(int64_t sens_sum, int comp_m, uint32_t gain);
+int64_t lcr_fx_pll_scaled_error(int64_t error_sum, int64_t scaled_sens, int64_t dsum, uint32_t gain);
 int64_t lcr_fx_pll_dsum(const int32_t *delta, const int64_t *nu_step, int lanes);
-void lcr_fx_pll_filter(int64_t error_sum, int64_t sens_hat, int64_t dsum, uint32_t kp,
+void lcr_fx_pll_filter(int64_t error_sum, int64_t sens_sum, int64_t dsum, int comp_m, uint32_t kp,
                        uint32_t ki, int32_t *delta, int64_t *nu_step);
 int64_t lcr_fx_pll_nu_step(int64_t nu, int64_t nu_step, int32_t f_fll, uint32_t clamp);
 int64_t lcr_fx_pll_handoff_nu(int64_t nu, int32_t f_fll, int32_t step, uint32_t clamp);

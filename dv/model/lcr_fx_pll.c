@@ -29,9 +29,20 @@ int lcr_fx_pll_sens(int i, int q)
     return (int)lcr_fx_rnd((int64_t)i * i - (int64_t)q * q, 6);
 }
 
-int64_t lcr_fx_pll_shat(int64_t sens_sum, int comp_m)
+int lcr_fx_pll_power(int i, int q)
 {
-    return lcr_fx_sat(lcr_fx_rnd(sens_sum * comp_m, 8), 16);
+    return (int)lcr_fx_rnd((int64_t)i * i + (int64_t)q * q, 6);
+}
+
+int lcr_fx_pll_cross(int i, int q)
+{
+    return (int)lcr_fx_rnd((int64_t)i * q, 5);
+}
+
+/* HP or HI, the block sensitivity scaled by COMP_M and the gain mantissa */
+int64_t lcr_fx_pll_scaled_sens(int64_t sens_sum, int comp_m, uint32_t gain)
+{
+    return lcr_fx_rnd(sens_sum * comp_m * (int64_t)lcr_fx_field(gain, 0, 12), 8);
 }
 
 /* delta history in 2^-22 cycles plus the phase of the recent integrator steps */
@@ -47,18 +58,26 @@ int64_t lcr_fx_pll_dsum(const int32_t *delta, const int64_t *nu_step, int lanes)
     return dsum + lcr_fx_sat(lcr_fx_asr(lanes * weighted, 26), 24);
 }
 
-void lcr_fx_pll_filter(int64_t error_sum, int64_t sens_hat, int64_t dsum, uint32_t kp,
+/* rnd(T 2^e, 29) with T = M E 2^17 - H D, which stays within 61 bits */
+int64_t lcr_fx_pll_scaled_error(int64_t error_sum, int64_t scaled_sens, int64_t dsum, uint32_t gain)
+{
+    int64_t mant = lcr_fx_field(gain, 0, 12);
+    int exponent = (int)lcr_fx_field(gain, 16, 5);
+    int64_t term = mant * error_sum * ((int64_t)1 << 17) - scaled_sens * dsum;
+
+    if (exponent >= 29)
+        return term * ((int64_t)1 << (exponent - 29));
+    return lcr_fx_rnd(term, 29 - exponent);
+}
+
+void lcr_fx_pll_filter(int64_t error_sum, int64_t sens_sum, int64_t dsum, int comp_m, uint32_t kp,
                        uint32_t ki, int32_t *delta, int64_t *nu_step)
 {
-    int64_t x = lcr_fx_rnd(sens_hat * dsum, 17);
-    int64_t ec = lcr_fx_sat(error_sum - x, 20);
-    int64_t kp_m = lcr_fx_field(kp, 0, 12);
-    int64_t ki_m = lcr_fx_field(ki, 0, 12);
-    int kp_e = (int)lcr_fx_field(kp, 16, 5);
-    int ki_e = (int)lcr_fx_field(ki, 16, 5);
+    int64_t hp = lcr_fx_pll_scaled_sens(sens_sum, comp_m, kp);
+    int64_t hi = lcr_fx_pll_scaled_sens(sens_sum, comp_m, ki);
 
-    *delta = (int32_t)lcr_fx_wrap(lcr_fx_rnd(ec * kp_m * ((int64_t)1 << kp_e), 12), 32);
-    *nu_step = lcr_fx_rnd(ec * ki_m * ((int64_t)1 << ki_e), 12);
+    *delta = (int32_t)lcr_fx_wrap(lcr_fx_pll_scaled_error(error_sum, hp, dsum, kp), 32);
+    *nu_step = lcr_fx_sat(lcr_fx_pll_scaled_error(error_sum, hi, dsum, ki), 48);
 }
 
 void lcr_fx_pll_reset(lcr_fx_pll_t *pll)
@@ -240,17 +259,22 @@ void lcr_fx_pll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
     lcr_fx_pll_t *pll = &next->pll;
     int lanes = fx->lanes;
 
-    /* edge 6: lane error and sensitivity */
+    /* edge 6: lane error, sensitivity and lock detector samples */
     pll->s6 = nco->s5;
     {
         int linear = (int)lcr_fx_field(nco->s5.cfg.reg[LCR_FX_CFG_LOOP], 0, 1);
         for (int k = 0; k < lanes; k++) {
-            pll->eps[k] = lcr_fx_pll_eps(nco->out_i[k], nco->out_q[k], linear);
-            pll->sens[k] = lcr_fx_pll_sens(nco->out_i[k], nco->out_q[k]);
+            int i = nco->out_i[k], q = nco->out_q[k];
+
+            pll->eps[k] = lcr_fx_pll_eps(i, q, linear);
+            pll->sens[k] = lcr_fx_pll_sens(i, q);
+            pll->power[k] = lcr_fx_pll_power(i, q);
+            pll->cross[k] = lcr_fx_pll_cross(i, q);
         }
     }
 
-    /* edge 7: block sums */
+    /* edge 7: block sums. HP and HI are formed with the step below, from the same slot's
+       COMP_M and the gear of that step, which gives the values edge 7 registers. */
     pll->s7 = cur->s6;
     {
         int64_t e = 0, s = 0;
@@ -259,7 +283,7 @@ void lcr_fx_pll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
             s += cur->sens[k];
         }
         pll->error_sum = e;
-        pll->sens_hat = lcr_fx_pll_shat(s, (int)lcr_fx_field(cur->s6.cfg.reg[LCR_FX_CFG_COMP], 0, 10));
+        pll->sens_sum = s;
     }
 
     /* edge 8: loop filter with the state before this step */
@@ -273,7 +297,8 @@ void lcr_fx_pll_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
 
         if (cur->s7.valid && in_loop) {
             int64_t dsum = lcr_fx_pll_dsum(cur->delta, cur->nu_step, lanes);
-            lcr_fx_pll_filter(cur->error_sum, cur->sens_hat, dsum,
+            lcr_fx_pll_filter(cur->error_sum, cur->sens_sum, dsum,
+                              (int)lcr_fx_field(cfg[LCR_FX_CFG_COMP], 0, 10),
                               cfg[trk ? LCR_FX_CFG_KP_TRK : LCR_FX_CFG_KP_ACQ],
                               cfg[trk ? LCR_FX_CFG_KI_TRK : LCR_FX_CFG_KI_ACQ], &delta, &nu_step);
         }

@@ -198,31 +198,61 @@ static void test_pll(void)
     check("tanh eps I<0 Q<0", lcr_fx_pll_eps(-64, -10, 0), 30);
     check("linear eps", lcr_fx_pll_eps(100, -20, 1), -125);
     check("sensitivity", lcr_fx_pll_sens(64, 10), 62);
-    check("S_hat", lcr_fx_pll_shat(1000, 201), 785);
+    check("power", lcr_fx_pll_power(100, -37), 178);
+    check("power at full scale", lcr_fx_pll_power(-512, -512), 8192);
+    check("cross", lcr_fx_pll_cross(100, -37), -116);
+    check("cross at full scale", lcr_fx_pll_cross(-512, -512), 8192);
+    check("cross -512 511", lcr_fx_pll_cross(-512, 511), -8176);
+    check("cross rounds a tie up", lcr_fx_pll_cross(-4, 4), 0);
+    check("HP", lcr_fx_pll_scaled_sens(2000, 201, 0x000D0D90u), 5452125);
+    check("HI", lcr_fx_pll_scaled_sens(2000, 201, 0x0014094Cu), 3737344);
+    check("HP at full scale", lcr_fx_pll_scaled_sens(-131072, 1023, 0x001E0FFFu), -2144862720);
 
     {
         int32_t history[5] = {2048, -1, 0, 0, 1023};
         int64_t steps[5] = {1000, (int64_t)1 << 26, 0, 0, 0};
         check("D from deltas and one step", lcr_fx_pll_dsum(history, steps, 32), 33);
+        check("D with 8 lanes", lcr_fx_pll_dsum(history, steps, 8), 9);
         steps[1] = 0;
         steps[4] = -((int64_t)1 << 26);
         check("D weights n-5 by 4", lcr_fx_pll_dsum(history, steps, 32), 1 - 128);
-        steps[4] = (int64_t)1 << 50;
+        steps[4] = ((int64_t)1 << 47) - 1;
+        steps[3] = ((int64_t)1 << 47) - 1;
+        steps[2] = ((int64_t)1 << 47) - 1;
+        steps[1] = ((int64_t)1 << 47) - 1;
         check("D integrator term saturates", lcr_fx_pll_dsum(history, steps, 32), 1 + 8388607);
-        steps[4] = 0;
+        steps[1] = steps[2] = steps[3] = steps[4] = -((int64_t)1 << 47);
+        check("D integrator term saturates low", lcr_fx_pll_dsum(history, steps, 32), 1 - 8388608);
+        steps[1] = steps[3] = steps[4] = 0;
         steps[2] = -3;
         check("D integrator term floors", lcr_fx_pll_dsum(history, steps, 32), 1 - 1);
     }
 
-    lcr_fx_pll_filter(1000, 2000, 300, 0x000D0D90u, 0x0014094Cu, &delta, &nu_step);
-    check("filter delta", delta, 6909280);
-    check("filter nu", nu_step, 606233600);
-    lcr_fx_pll_filter(1000, 2000, 300, 0x00000D90u, 0, &delta, &nu_step);
-    check("filter delta rounded", delta, 843);
-    lcr_fx_pll_filter(-600000, 0, 0, 0x00000001u, 0, &delta, &nu_step);
-    check("filter E_c saturates", delta, -128);
-    lcr_fx_pll_filter(524287, 0, 0, 0x001F0FFFu, 0, &delta, &nu_step);
+    /* TP = KP_M E 2^17 - HP D and TI alike, rounded by 29 - e or shifted up for e >= 29 */
+    lcr_fx_pll_filter(1000, 2000, 300, 201, 0x000D0D90u, 0x0014094Cu, &delta, &nu_step);
+    check("filter delta", delta, 6919042);
+    check("filter nu", nu_step, 607090150);
+    lcr_fx_pll_filter(1000, 2000, 300, 201, 0x00000D90u, 0, &delta, &nu_step);
+    check("filter delta rounded", delta, 845);
+    check("filter zero gain", nu_step, 0);
+    lcr_fx_pll_filter(0, 1, 1, 256, 0x001C0001u, 0x001C0001u, &delta, &nu_step);
+    check("filter rounds a tie up", delta, 0);
+    lcr_fx_pll_filter(0, 1, -1, 256, 0x001C0001u, 0x001C0001u, &delta, &nu_step);
+    check("filter rounds half to one", delta, 1);
+    lcr_fx_pll_filter(131071, 131072, -(5 * (1 << 21)) - (1 << 23), 1023, 0x001F0FFFu, 0x001F0FFFu,
+                      &delta, &nu_step);
     check("filter delta wraps", delta, -2146959360);
+    check("filter dv saturates", nu_step, ((int64_t)1 << 47) - 1);
+    lcr_fx_pll_filter(-131072, -131072, 5 * ((1 << 21) - 1) + (1 << 23) - 1, 1023, 0x001E0FFFu,
+                      0x00140FFFu, &delta, &nu_step);
+    check("filter delta e 30", delta, -2116032512);
+    check("filter dv e 20", nu_step, 78930788775930);
+    lcr_fx_pll_filter(131071, 0, 0, 0, 0x001F0FFFu, 0x0000000Fu, &delta, &nu_step);
+    check("filter delta e 31", delta, -2146959360);
+    check("filter dv e 0", nu_step, 480);
+    lcr_fx_pll_filter(32 * 8191, 0, 0, 0, 0x001F0FFFu, 0x001F0FFFu, &delta, &nu_step);
+    check("filter largest E", delta, 16777216);
+    check("filter largest E dv", nu_step, ((int64_t)1 << 47) - 1);
 }
 
 static void test_reset(void)
@@ -614,6 +644,77 @@ static void test_slip(void)
     check("positive direction", wrong, 0);
     check("CNT_SLIP_POS", reg_read(0x0C8), (uint32_t)slips);
     check("CNT_SLIP_NEG", reg_read(0x0CC), 0);
+}
+
+static long long floor_div(long long v, long long d)
+{
+    long long q = v / d;
+    return (v % d != 0 && (v < 0) != (d < 0)) ? q - 1 : q;
+}
+
+/* s, b and c of every lane from the rotated samples, and the detector sums A, B and C */
+static void test_lane_products(void)
+{
+    static int rot_i[3][32], rot_q[3][32], rot_valid[3];
+    long long bad_lane = 0, bad_sum = 0, slots = 0;
+    uint32_t seed = 12345u;
+
+    start();
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+    for (int n = 0; n < 600; n++) {
+        in.s_axis_tvalid = (n % 7) != 3;
+        for (int k = 0; k < 32; k++) {
+            seed = seed * 1103515245u + 12345u;
+            in.in_i[k] = (int8_t)(seed >> 16);
+            seed = seed * 1103515245u + 12345u;
+            in.in_q[k] = (int8_t)(seed >> 16);
+            if (n % 50 == 10) {
+                in.in_i[k] = -128;
+                in.in_q[k] = -128;
+            }
+        }
+        cycle();
+
+        /* rot_s5 two cycles back is at edge 7 now, one cycle back at edge 6 */
+        for (int k = 0; k < 32 && rot_valid[1]; k++) {
+            long long i = rot_i[1][k], q = rot_q[1][k];
+            if (obs.pll_sens_s6[k] != floor_div(i * i - q * q + 32, 64)
+                || obs.pll_power_s6[k] != floor_div(i * i + q * q + 32, 64)
+                || obs.pll_cross_s6[k] != floor_div(i * q + 16, 32))
+                bad_lane++;
+        }
+        /* obs is from before this cycle's edge and fx->cur from after it */
+        if (rot_valid[2]) {
+            long long a = 0;
+            for (int k = 0; k < 32; k++) {
+                long long i = rot_i[2][k], q = rot_q[2][k];
+                a += floor_div(i * i - q * q + 32, 64);
+            }
+            if (obs.pll_sens_sum_s7 != a)
+                bad_sum++;
+            slots++;
+        }
+        if (rot_valid[1]) {
+            long long a = 0, b = 0, c = 0;
+            for (int k = 0; k < 32; k++) {
+                long long i = rot_i[1][k], q = rot_q[1][k];
+                a += floor_div(i * i - q * q + 32, 64);
+                b += floor_div(i * i + q * q + 32, 64);
+                c += floor_div(i * q + 16, 32);
+            }
+            if (fx->cur.dec.sum_a != a || fx->cur.dec.sum_b != b || fx->cur.dec.sum_c != c)
+                bad_sum++;
+        }
+        memcpy(rot_i[2], rot_i[1], sizeof(rot_i[1]));
+        memcpy(rot_q[2], rot_q[1], sizeof(rot_q[1]));
+        rot_valid[2] = rot_valid[1];
+        memcpy(rot_i[1], obs.rot_s5.i, sizeof(rot_i[1]));
+        memcpy(rot_q[1], obs.rot_s5.q, sizeof(rot_q[1]));
+        rot_valid[1] = obs.rot_s5.valid;
+    }
+    check("lane s, b and c", bad_lane, 0);
+    check("block sums A, B and C", bad_sum, 0);
+    check("slots summed", slots > 400, 1);
 }
 
 /* gap, REACQUIRE and ENABLE clear in PLL_ACQ, FLL disabled */
@@ -1249,6 +1350,7 @@ int main(void)
     test_pps();
     test_snapshot();
     test_slip();
+    test_lane_products();
     test_sequencer();
     test_cordic();
     test_clamp();

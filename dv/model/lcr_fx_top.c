@@ -149,6 +149,12 @@ void lcr_fx_observe(const lcr_fx_t *fx, lcr_fx_obs_t *obs)
     observe_slot(&st->nco.s5, st->nco.out_i, st->nco.out_q, lanes, &obs->rot_s5);
 
     obs->pll_delta = (uint32_t)st->pll.delta[0];
+    for (int k = 0; k < lanes; k++) {
+        obs->pll_sens_s6[k] = st->pll.sens[k];
+        obs->pll_power_s6[k] = st->pll.power[k];
+        obs->pll_cross_s6[k] = st->pll.cross[k];
+    }
+    obs->pll_sens_sum_s7 = (int)st->pll.sens_sum;
     obs->pll_nu = (uint64_t)st->pll.nu & ((UINT64_C(1) << 48) - 1u);
     obs->pll_state = st->pll.state;
     obs->pll_gear_trk = st->pll.gear_trk;
@@ -259,6 +265,7 @@ uint32_t lcr_fx_obs_scalar(const lcr_fx_obs_t *obs, int id)
     case LCR_FX_AGC_FADE: return (uint32_t)obs->agc_fade;
     case LCR_FX_AGC_FADE_START: return (uint32_t)obs->agc_fade_start;
     case LCR_FX_AGC_FADE_END: return (uint32_t)obs->agc_fade_end;
+    case LCR_FX_PLL_SENS_SUM_S7: return (uint32_t)obs->pll_sens_sum_s7;
     default: return 0;
     }
 }
@@ -314,6 +321,15 @@ void lcr_fx_pack_slot(int lanes, int sample_bits, const lcr_fx_slot_obs_t *slot,
         set_bits(words, base, sample_bits, (uint32_t)slot->i[k] & mask);
         set_bits(words, base + sample_bits, sample_bits, (uint32_t)slot->q[k] & mask);
     }
+}
+
+void lcr_fx_pack_lanes(int lanes, int width, const int *values, uint32_t *words)
+{
+    uint32_t mask = (1u << width) - 1u;
+
+    memset(words, 0, (size_t)((width * lanes + 31) / 32) * sizeof(uint32_t));
+    for (int k = 0; k < lanes; k++)
+        set_bits(words, width * k, width, (uint32_t)values[k] & mask);
 }
 
 void lcr_fx_unpack_tdata(int lanes, const uint32_t *words, lcr_fx_in_t *in)
