@@ -16,7 +16,7 @@ extern "C" {
 #define STAGES_AFTER_S5 3
 #define GEAR_ACQ 1
 #define GEAR_TRK 2
-#define COMP_SHIFT 17
+#define MANT_MASK 0xFFFu
 
 /* register reset values from lcr_regs.vh */
 static const uint32_t spec_reset[LCR_FX_CFG_COUNT] = {
@@ -67,7 +67,9 @@ typedef struct {
     int sens[LCR_FX_MAX_LANES];
     slot_tag_t s7;
     int64_t error_sum;
-    int64_t sens_hat;
+    int64_t sens_sum;
+    int64_t hp;                         /* scaled sensitivities for the next step's gear */
+    int64_t hi;
     int32_t delta[HISTORY];
     int64_t nu_step[HISTORY];
     int64_t nu;
@@ -94,19 +96,20 @@ typedef struct {
 typedef struct {
     int ran;
     int64_t error_sum;
-    int64_t sens_hat;
+    int64_t hp;
+    int64_t hi;
     int64_t dsum;
     int64_t nu_term;
-    int64_t x;
-    int64_t ec;
+    int64_t tp;
+    int64_t ti;
     uint32_t kp;
     uint32_t ki;
     const char *cause;
 } step_trace_t;
 
 enum {
-    CORNER_EC_SAT,
-    CORNER_SHAT_SAT,
+    CORNER_DV_SAT,
+    CORNER_HP_DOMINATES,
     CORNER_NU_TERM_SAT,
     CORNER_DELTA_WRAP,
     CORNER_NU_WRAP,
@@ -143,14 +146,14 @@ enum {
 };
 
 static const char *const corner_name[CORNER_COUNT] = {
-    "E_c saturated",
-    "S_hat clamped",
+    "dv saturated",
+    "HP D above 2^48",
     "integrator term clamped",
     "delta wrapped",
     "nu wrapped",
     "linear detector saturated",
     "I = -512",
-    "gain exponent 24 or more",
+    "gain exponent 29 or more",
     "loop step on the reset gains",
     "commit changing gains in the loop",
     "commit changing COMP_M",
@@ -500,6 +503,70 @@ static void draw_cycle(void)
 
 /* Reference */
 
+/* Loop arithmetic written out again from the specification, apart from the model's helpers */
+static int64_t floor_div(int64_t v, int64_t d)
+{
+    int64_t q = v / d;
+
+    return (v % d != 0 && v < 0) ? q - 1 : q;
+}
+
+static int64_t reference_round(int64_t v, int s)
+{
+    return floor_div(v + ((int64_t)1 << (s - 1)), (int64_t)1 << s);
+}
+
+/* rnd(t 2^e, 29), exact for e >= 29 */
+static int64_t reference_scale(int64_t t, int e)
+{
+    return e >= 29 ? t * ((int64_t)1 << (e - 29)) : reference_round(t, 29 - e);
+}
+
+static int64_t reference_wrap(int64_t v, int w)
+{
+    int64_t span = (int64_t)1 << w;
+    int64_t low = floor_div(v, span) * span;
+
+    v -= low;
+    return v >= span / 2 ? v - span : v;
+}
+
+static int64_t reference_sat(int64_t v, int w)
+{
+    int64_t top = ((int64_t)1 << (w - 1)) - 1;
+
+    return v > top ? top : (v < -top - 1 ? -top - 1 : v);
+}
+
+static int reference_magnitude_bits(int64_t v)
+{
+    int bits = 0;
+
+    if (v < 0)
+        v = -(v + 1);
+    while (v) {
+        bits++;
+        v >>= 1;
+    }
+    return bits;
+}
+
+/* D, and its integrator term after the saturation */
+static int64_t reference_dsum(const reference_t *cur, int64_t *nu_term)
+{
+    int64_t dsum = 0, weighted = 0, raw;
+
+    for (int j = 0; j < HISTORY; j++)
+        dsum += floor_div(cur->delta[j], 1024);
+    for (int j = 1; j < HISTORY; j++)
+        weighted += j * cur->nu_step[j];
+    raw = floor_div(bench.lanes * weighted, (int64_t)1 << 26);
+    *nu_term = reference_sat(raw, 24);
+    if (raw != *nu_term)
+        bench.corner[CORNER_NU_TERM_SAT]++;
+    return dsum + *nu_term;
+}
+
 static void reference_reset(reference_t *ref)
 {
     memset(ref, 0, sizeof(*ref));
@@ -707,37 +774,37 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
     if (cur->s7.valid && in_loop(cur->state)) {
         uint32_t kp = cfg[trk ? LCR_FX_CFG_KP_TRK : LCR_FX_CFG_KP_ACQ];
         uint32_t ki = cfg[trk ? LCR_FX_CFG_KI_TRK : LCR_FX_CFG_KI_ACQ];
-        int64_t weighted = 0, raw;
+        int kp_e = (int)lcr_fx_field(kp, 16, 5);
+        int ki_e = (int)lcr_fx_field(ki, 16, 5);
+        int64_t dsum = reference_dsum(cur, &bench.trace.nu_term);
+        int64_t tp = (int64_t)(kp & MANT_MASK) * cur->error_sum * 131072 - cur->hp * dsum;
+        int64_t ti = (int64_t)(ki & MANT_MASK) * cur->error_sum * 131072 - cur->hi * dsum;
+        int64_t dv = reference_scale(ti, ki_e);
 
         bench.trace.ran = 1;
         bench.trace.error_sum = cur->error_sum;
-        bench.trace.sens_hat = cur->sens_hat;
+        bench.trace.hp = cur->hp;
+        bench.trace.hi = cur->hi;
         bench.trace.kp = kp;
         bench.trace.ki = ki;
-        bench.trace.dsum = lcr_fx_pll_dsum(cur->delta, cur->nu_step, bench.lanes);
-        bench.trace.x = lcr_fx_rnd(cur->sens_hat * bench.trace.dsum, COMP_SHIFT);
-        bench.trace.ec = lcr_fx_sat(cur->error_sum - bench.trace.x, 20);
-        lcr_fx_pll_filter(cur->error_sum, cur->sens_hat, bench.trace.dsum, kp, ki, &delta,
-                          &nu_step);
+        bench.trace.dsum = dsum;
+        bench.trace.tp = tp;
+        bench.trace.ti = ti;
+        delta = (int32_t)reference_wrap(reference_scale(tp, kp_e), 32);
+        nu_step = reference_sat(dv, 48);
 
         /* corners of this step */
-        for (int j = 1; j < HISTORY; j++)
-            weighted += j * cur->nu_step[j];
-        raw = lcr_fx_asr(bench.lanes * weighted, 26);
-        bench.trace.nu_term = lcr_fx_sat(raw, 24);
-        if (raw != bench.trace.nu_term)
-            bench.corner[CORNER_NU_TERM_SAT]++;
-        if (bench.trace.ec != cur->error_sum - bench.trace.x)
-            bench.corner[CORNER_EC_SAT]++;
-        if (lcr_fx_field(kp, 16, 5) >= 24 || lcr_fx_field(ki, 16, 5) >= 24)
+        if (nu_step != dv)
+            bench.corner[CORNER_DV_SAT]++;
+        if (reference_magnitude_bits(cur->hp * dsum) > 48)
+            bench.corner[CORNER_HP_DOMINATES]++;
+        if (kp_e >= 29 || ki_e >= 29)
             bench.corner[CORNER_BIG_EXP]++;
         if (next->reset_gains)
             bench.corner[CORNER_RESET_GAINS]++;
-        raw = lcr_fx_rnd(bench.trace.ec * (int64_t)lcr_fx_field(kp, 0, 12)
-                             * ((int64_t)1 << lcr_fx_field(kp, 16, 5)), 12);
-        if (raw != (int64_t)delta)
+        if (reference_scale(tp, kp_e) != (int64_t)delta)
             bench.corner[CORNER_DELTA_WRAP]++;
-        if (enabled && cur->nu + nu_step != lcr_fx_wrap(cur->nu + nu_step, 48))
+        if (enabled && cur->nu + nu_step != reference_wrap(cur->nu + nu_step, 48))
             bench.corner[CORNER_NU_WRAP]++;
         if ((bench.slot_valid_history & 0x1Fu) != 0x1Fu && (bench.slot_valid_history & 0x1Fu))
             bench.corner[CORNER_HISTORY_HOLE]++;
@@ -779,26 +846,33 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
     sequencer_step(cur, in, cfg, next);
 }
 
+/* HP and HI use the gear of the step at the next edge, which runs in the state this edge
+   writes, so loop_step must have filled next->state. */
 static void sums_step(const reference_t *cur, const stimulus_t *in, reference_t *next)
 {
     int64_t e = 0, s = 0;
-    int comp_m;
+    const uint32_t *cfg;
+    int64_t comp_m;
+    int gear, trk;
 
     if (cur->s6.commit) {
         memcpy(next->cfg_sum, in->shadow.reg, sizeof(next->cfg_sum));
         if (differs(cur->cfg_sum, next->cfg_sum, LCR_FX_CFG_COMP, 0x3FFu))
             bench.corner[CORNER_COMMIT_COMP]++;
     }
-    comp_m = (int)field(next->cfg_sum, LCR_FX_CFG_COMP, 0, 10);
+    cfg = next->cfg_sum;
+    comp_m = field(cfg, LCR_FX_CFG_COMP, 0, 10);
+    gear = (int)field(cfg, LCR_FX_CFG_LOOP, 2, 2);
+    trk = gear == GEAR_TRK || (gear != GEAR_ACQ && next->state == LCR_FX_ST_TRACK);
     for (int k = 0; k < bench.lanes; k++) {
         e += cur->eps[k];
         s += cur->sens[k];
     }
     next->s7 = cur->s6;
     next->error_sum = e;
-    next->sens_hat = lcr_fx_pll_shat(s, comp_m);
-    if (cur->s6.valid && lcr_fx_rnd(s * comp_m, 8) != next->sens_hat)
-        bench.corner[CORNER_SHAT_SAT]++;
+    next->sens_sum = s;
+    next->hp = reference_round(s * comp_m * (cfg[trk ? LCR_FX_CFG_KP_TRK : LCR_FX_CFG_KP_ACQ] & MANT_MASK), 8);
+    next->hi = reference_round(s * comp_m * (cfg[trk ? LCR_FX_CFG_KI_TRK : LCR_FX_CFG_KI_ACQ] & MANT_MASK), 8);
 }
 
 static void detector_step(const stimulus_t *in, reference_t *next)
@@ -815,7 +889,7 @@ static void detector_step(const stimulus_t *in, reference_t *next)
         int i = in->in_i[k], q = in->in_q[k];
 
         next->eps[k] = lcr_fx_pll_eps(i, q, linear);
-        next->sens[k] = lcr_fx_pll_sens(i, q);
+        next->sens[k] = (int)reference_round((int64_t)i * i - (int64_t)q * q, 6);
         if (in->valid && linear && lcr_fx_rnd((int64_t)q * i, 4) != next->eps[k])
             bench.corner[CORNER_LINEAR_SAT]++;
         if (in->valid && i == -512)
@@ -1057,13 +1131,13 @@ void lcr_pll_tb_explain(void)
     printf("  state %d cause '%s' dwell %u acq slots %u unlocked %u lock gained %d\n", r->state,
            t->cause ? t->cause : "", r->dwell, r->acq_slots, r->unlocked_slots, r->lock_gained);
     if (t->ran)
-        printf("  step: E %lld S_hat %lld D %lld (integrator term %lld) X %lld E_c %lld "
+        printf("  step: E %lld HP %lld HI %lld D %lld (integrator term %lld) TP %lld TI %lld "
                "kp 0x%06x ki 0x%06x\n",
-               (long long)t->error_sum, (long long)t->sens_hat, (long long)t->dsum,
-               (long long)t->nu_term,
-               (long long)t->x, (long long)t->ec, t->kp, t->ki);
-    printf("  next step: E %lld S_hat %lld valid %d gap %d commit %d\n",
-           (long long)r->error_sum, (long long)r->sens_hat, r->s7.valid, r->s7.gap, r->s7.commit);
+               (long long)t->error_sum, (long long)t->hp, (long long)t->hi, (long long)t->dsum,
+               (long long)t->nu_term, (long long)t->tp, (long long)t->ti, t->kp, t->ki);
+    printf("  next step: E %lld S %lld HP %lld HI %lld valid %d gap %d commit %d\n",
+           (long long)r->error_sum, (long long)r->sens_sum, (long long)r->hp, (long long)r->hi,
+           r->s7.valid, r->s7.gap, r->s7.commit);
     printf("  delta history");
     for (int j = 0; j < HISTORY; j++)
         printf(" 0x%08x", (unsigned)r->delta[j]);
