@@ -206,7 +206,7 @@ enum {
     LCR_FX_ST_HOLDOVER = 5
 };
 
-/* lanes must be a multiple of 8 from 8 to LCR_FX_MAX_LANES, else NULL */
+/* lanes must be a power of two from 8 to LCR_FX_MAX_LANES, else NULL */
 lcr_fx_t *lcr_fx_new(int lanes);
 void lcr_fx_free(lcr_fx_t *fx);
 int lcr_fx_lanes(const lcr_fx_t *fx);

@@ -646,6 +646,31 @@ static void test_slip(void)
     check("CNT_SLIP_NEG", reg_read(0x0CC), 0);
 }
 
+/* AGC_TARGET resets to 64 (12 + log2 N), and only powers of two are built */
+static void test_agc_target_reset(void)
+{
+    static const int lanes[] = {8, 16, 32};
+    static const uint32_t target[] = {960, 1024, 1088};
+
+    for (int n = 0; n < 3; n++) {
+        if (fx)
+            lcr_fx_free(fx);
+        fx = lcr_fx_new(lanes[n]);
+        memset(&in, 0, sizeof(in));
+        in.m_axis_tready = 1;
+        cycle();
+        in.rst_n = 1;
+        cycle();
+        cycle();
+        check("AGC_TARGET reset read back", reg_read(0x044), target[n]);
+        check("AGC_TARGET reset in the AGC", fx->cur.agc.s2.cfg.reg[LCR_FX_CFG_AGC_TARGET],
+              target[n]);
+    }
+    check("24 lanes refused", lcr_fx_new(24) == NULL, 1);
+    lcr_fx_free(fx);
+    fx = NULL;
+}
+
 static long long floor_div(long long v, long long d)
 {
     long long q = v / d;
@@ -1350,6 +1375,7 @@ int main(void)
     test_pps();
     test_snapshot();
     test_slip();
+    test_agc_target_reset();
     test_lane_products();
     test_sequencer();
     test_cordic();

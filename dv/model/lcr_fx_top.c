@@ -17,7 +17,23 @@ void lcr_fx_tables_init(void)
     ready = 1;
 }
 
-static void reset_state(lcr_fx_state_t *st)
+/* AGC_TARGET resets to 64 (12 + log2 N), unit power for the lane count, and is the only
+   reset value that depends on N. The unit resets copy the 32-lane table, so every copy of
+   the register is set here. */
+static void reset_agc_target(lcr_fx_state_t *st, int lanes)
+{
+    lcr_fx_cfg_t *copies[] = {
+        &st->csr.shadow, &st->ing.active, &st->ing.s1.cfg, &st->agc.s2.cfg, &st->agc.s3.cfg,
+        &st->nco.s4.cfg, &st->nco.s5.cfg, &st->fll.s6.cfg, &st->fll.s7.cfg, &st->pll.s6.cfg,
+        &st->pll.s7.cfg, &st->dec.s6.cfg, &st->dec.s7.cfg,
+    };
+    uint32_t target = lcr_fx_agc_target_reset(lanes);
+
+    for (size_t c = 0; c < sizeof(copies) / sizeof(copies[0]); c++)
+        copies[c]->reg[LCR_FX_CFG_AGC_TARGET] = target;
+}
+
+static void reset_state(lcr_fx_state_t *st, int lanes)
 {
     st->sync0 = 0;
     st->sync1 = 0;
@@ -29,20 +45,30 @@ static void reset_state(lcr_fx_state_t *st)
     lcr_fx_pll_reset(&st->pll);
     lcr_fx_decide_reset(&st->dec);
     lcr_fx_csr_reset(&st->csr);
+    reset_agc_target(st, lanes);
+}
+
+uint32_t lcr_fx_agc_target_reset(int lanes)
+{
+    int log2_lanes = 0;
+
+    while ((1 << (log2_lanes + 1)) <= lanes)
+        log2_lanes++;
+    return (uint32_t)(64 * (12 + log2_lanes));
 }
 
 lcr_fx_t *lcr_fx_new(int lanes)
 {
     lcr_fx_t *fx;
 
-    if (lanes < 8 || lanes > LCR_FX_MAX_LANES || lanes % 8)
+    if (lanes < 8 || lanes > LCR_FX_MAX_LANES || (lanes & (lanes - 1)))
         return NULL;
     lcr_fx_tables_init();
     fx = (lcr_fx_t *)calloc(1, sizeof(*fx));
     if (!fx)
         return NULL;
     fx->lanes = lanes;
-    reset_state(&fx->cur);
+    reset_state(&fx->cur, fx->lanes);
     return fx;
 }
 
@@ -60,7 +86,7 @@ void lcr_fx_set_inputs(lcr_fx_t *fx, const lcr_fx_in_t *in)
 {
     fx->in = *in;
     if (!in->rst_n)
-        reset_state(&fx->cur);
+        reset_state(&fx->cur, fx->lanes);
 }
 
 static int in_reset(const lcr_fx_t *fx)
@@ -89,7 +115,7 @@ void lcr_fx_clock(lcr_fx_t *fx)
     lcr_fx_apb_t apb;
 
     if (!fx->in.rst_n) {
-        reset_state(&fx->cur);
+        reset_state(&fx->cur, fx->lanes);
         return;
     }
 
