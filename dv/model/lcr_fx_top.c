@@ -17,10 +17,9 @@ void lcr_fx_tables_init(void)
     ready = 1;
 }
 
-/*
- * AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N), so every
- * copy of it that reset loads from the table is set for the lane count.
- */
+/* AGC_TARGET resets to 64 (12 + log2 N), unit power for the lane count, and is the only
+   reset value that depends on N. The unit resets copy the 32-lane table, so every copy of
+   the register is set here. */
 static void reset_agc_target(lcr_fx_state_t *st, int lanes)
 {
     lcr_fx_cfg_t *copies[] = {
@@ -28,12 +27,10 @@ static void reset_agc_target(lcr_fx_state_t *st, int lanes)
         &st->nco.s4.cfg, &st->nco.s5.cfg, &st->fll.s6.cfg, &st->fll.s7.cfg, &st->pll.s6.cfg,
         &st->pll.s7.cfg, &st->dec.s6.cfg, &st->dec.s7.cfg,
     };
-    int log2_lanes = 0;
+    uint32_t target = lcr_fx_agc_target_reset(lanes);
 
-    while ((2 << log2_lanes) <= lanes)
-        log2_lanes++;
-    for (size_t k = 0; k < sizeof(copies) / sizeof(copies[0]); k++)
-        copies[k]->reg[LCR_FX_CFG_AGC_TARGET] = 64u * (12u + (uint32_t)log2_lanes);
+    for (size_t c = 0; c < sizeof(copies) / sizeof(copies[0]); c++)
+        copies[c]->reg[LCR_FX_CFG_AGC_TARGET] = target;
 }
 
 static void reset_state(lcr_fx_state_t *st, int lanes)
@@ -51,11 +48,20 @@ static void reset_state(lcr_fx_state_t *st, int lanes)
     reset_agc_target(st, lanes);
 }
 
+uint32_t lcr_fx_agc_target_reset(int lanes)
+{
+    int log2_lanes = 0;
+
+    while ((1 << (log2_lanes + 1)) <= lanes)
+        log2_lanes++;
+    return (uint32_t)(64 * (12 + log2_lanes));
+}
+
 lcr_fx_t *lcr_fx_new(int lanes)
 {
     lcr_fx_t *fx;
 
-    if (lanes < 8 || lanes > LCR_FX_MAX_LANES || lanes % 8)
+    if (lanes < 8 || lanes > LCR_FX_MAX_LANES || (lanes & (lanes - 1)))
         return NULL;
     lcr_fx_tables_init();
     fx = (lcr_fx_t *)calloc(1, sizeof(*fx));
@@ -169,6 +175,12 @@ void lcr_fx_observe(const lcr_fx_t *fx, lcr_fx_obs_t *obs)
     observe_slot(&st->nco.s5, st->nco.out_i, st->nco.out_q, lanes, &obs->rot_s5);
 
     obs->pll_delta = (uint32_t)st->pll.delta[0];
+    for (int k = 0; k < lanes; k++) {
+        obs->pll_sens_s6[k] = st->pll.sens[k];
+        obs->pll_power_s6[k] = st->pll.power[k];
+        obs->pll_cross_s6[k] = st->pll.cross[k];
+    }
+    obs->pll_sens_sum_s7 = (int)st->pll.sens_sum;
     obs->pll_nu = (uint64_t)st->pll.nu & ((UINT64_C(1) << 48) - 1u);
     obs->pll_state = st->pll.state;
     obs->pll_gear_trk = st->pll.gear_trk;
@@ -279,6 +291,7 @@ uint32_t lcr_fx_obs_scalar(const lcr_fx_obs_t *obs, int id)
     case LCR_FX_AGC_FADE: return (uint32_t)obs->agc_fade;
     case LCR_FX_AGC_FADE_START: return (uint32_t)obs->agc_fade_start;
     case LCR_FX_AGC_FADE_END: return (uint32_t)obs->agc_fade_end;
+    case LCR_FX_PLL_SENS_SUM_S7: return (uint32_t)obs->pll_sens_sum_s7;
     default: return 0;
     }
 }
@@ -334,6 +347,15 @@ void lcr_fx_pack_slot(int lanes, int sample_bits, const lcr_fx_slot_obs_t *slot,
         set_bits(words, base, sample_bits, (uint32_t)slot->i[k] & mask);
         set_bits(words, base + sample_bits, sample_bits, (uint32_t)slot->q[k] & mask);
     }
+}
+
+void lcr_fx_pack_lanes(int lanes, int width, const int *values, uint32_t *words)
+{
+    uint32_t mask = (1u << width) - 1u;
+
+    memset(words, 0, (size_t)((width * lanes + 31) / 32) * sizeof(uint32_t));
+    for (int k = 0; k < lanes; k++)
+        set_bits(words, width * k, width, (uint32_t)values[k] & mask);
 }
 
 void lcr_fx_unpack_tdata(int lanes, const uint32_t *words, lcr_fx_in_t *in)
