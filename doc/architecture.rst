@@ -618,7 +618,7 @@ rot_*_s5                    ...    nco_rot      the slot at edge 5, rot_data_s5 
 pll_delta                   32     pll          delta of the slot at edge 8
 pll_sens_s6                 14N    pll          per-lane s, lane k at [14k+13:14k]
 pll_power_s6, pll_cross_s6  14N    pll          per-lane b and c, packed alike
-pll_sens_sum_s7             19     pll          S of the slot at edge 7 (14 + log2 N bits)
+pll_sens_sum_s7             14+n   pll          S of the slot at edge 7, n = log2 N
 pll_nu                      48     pll          integrator
 pll_state                   3      pll          sequencer state
 pll_gear_trk                1      pll          gains of the step in pll_delta

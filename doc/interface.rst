@@ -9,7 +9,9 @@ behind the output values is in ``architecture.rst``.
 Ports
 -----
 
-N is the ``LANES`` parameter of ``lcr_top`` (32 by default, a multiple of 8).
+N is the ``LANES`` parameter of ``lcr_top``: 32 by default, or 8 or 16. The block sums and
+window lengths assume a power of two, and the lock-detector accumulators are sized for at
+most 32 lanes.
 
 ===================  ======  ===========  ==============================================
 port                 dir     width        description
@@ -215,12 +217,18 @@ build's lane count, which is the 0x440 of the table for N = 32 and 0x3C0 for N =
 Every other reset value is the same for every N, because frequencies are in cycles per
 symbol.
 
+LOCK_ON and LOCK_OFF are fractions of 256 of the lock statistic ``LA / LB``, which
+settles near ``cos(2 phi) rho / (1 + rho)`` in lock, because the AGC sets the total power
+of signal and noise to one (rho is Es/N0). The reset thresholds (0.5 and 0.25) gain lock
+from about +1 dB up and hold it down to about -3 dB. For lower Es/N0 firmware programs
+them for the operating point, and the tests use 0.6 and 0.3 of ``rho / (1 + rho)``.
+
 Every address that is not in the table is unmapped. DEPTH and HYST are in the units of
 AGC_TARGET (log2 power with 6 fraction bits), so 6 dB is 128 and 1 dB is 21. The FLL
 windows are 2^WIN symbols, 8 to 14.
 
 ``LOOP_CFG.GEAR`` is 0 for the automatic gear, 1 to force the acquisition gains and 2 to
-force the tracking gains.
+force the tracking gains, and 3 acts as 0.
 
 CMD bits, each acting when written with 1:
 
