@@ -78,6 +78,10 @@ misc         resets in FLL, PLL_ACQ and HOLDOVER with an access     reset rules
 modes        register walk, gears forced in mid-stream, the linear  cover points
              detector, reacquire and a fade in PLL_ACQ, a positive
              and a negative slip counted and flagged
+slips        natural slips at -10 dB and BLT 0.001 with the reset   3
+             slip settings, counted from the carrier phase (with
+             direction) and from the decoded bits, against the
+             block's slip counters
 ===========  =====================================================  =================
 
 The unit testbenches of lcr_pll and lcr_fll (``make test-pll-unit`` and

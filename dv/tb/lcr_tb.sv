@@ -375,6 +375,7 @@ module lcr_tb;
       "misc": test_misc();
       "modes": test_modes();
       "nco": test_nco();
+      "slips": test_slips();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -387,5 +388,6 @@ module lcr_tb;
   `include "lcr_tb_tests_units.svh"
   `include "lcr_tb_tests_modes.svh"
   `include "lcr_tb_tests_nco.svh"
+  `include "lcr_tb_tests_slips.svh"
 
 endmodule

@@ -43,10 +43,14 @@ TB_COMMAND = $(if $(XINIT),\
 #     with every loop step recomputed from the rotated samples, and a walk of every
 #     register, all exact to the edge;
 #   nco: directed, lane phases of valid slots put exactly on 2^21 - 1 and 2^21 modulo
-#     2^22, where one phase LSB moves the table index, at least 8 of them.
+#     2^22, where one phase LSB moves the table index, at least 8 of them;
+#   slips: natural slips at -10 dB and BLT 0.001 with the reset slip settings, where the
+#     seed gives a few with lock held. The block's positive and negative counts must equal
+#     the slips of the carrier phase, which the decoded bits must confirm.
 TB_TESTS := smoke_1 xinit_2 latency_1 errors_1 reset_1 pullin_5 pullin_10 \
   variance_1 variance_2 variance_3 variance_4 variance_5 \
-  acquire_3 acquire_4 doppler_1 handoff_1 clamp_1 fade_11 pijump_1 misc_1 modes_1 nco_1
+  acquire_3 acquire_4 doppler_1 handoff_1 clamp_1 fade_11 pijump_1 misc_1 modes_1 nco_1 \
+  slips_10
 TB_RUN_smoke_1 := TEST=smoke SEED=1 NSYM=131072
 TB_RUN_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1
 TB_RUN_latency_1 := TEST=latency SEED=1 NSYM=640000
@@ -69,6 +73,7 @@ TB_RUN_pijump_1 := TEST=pijump SEED=1
 TB_RUN_misc_1 := TEST=misc SEED=1
 TB_RUN_modes_1 := TEST=modes SEED=1
 TB_RUN_nco_1 := TEST=nco SEED=1
+TB_RUN_slips_10 := TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576
 
 # Acquisition sweep of Target 2: 20 seeds with offsets spread evenly over -300 to +300 MHz
 # at 10 dB. It runs without the model, which the acquire runs above compare.
