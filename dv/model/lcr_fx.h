@@ -75,8 +75,8 @@ typedef struct {
 
     uint32_t pll_delta;
     int pll_sens_s6[LCR_FX_MAX_LANES];  /* s of each lane, signed */
-    int pll_power_s6[LCR_FX_MAX_LANES]; /* b */
-    int pll_cross_s6[LCR_FX_MAX_LANES]; /* c */
+    int pll_power_s6[LCR_FX_MAX_LANES]; /* b, 0 to 8192 */
+    int pll_cross_s6[LCR_FX_MAX_LANES]; /* c, -8176 to 8192 */
     int pll_sens_sum_s7;                /* S, signed */
     uint64_t pll_nu;                    /* low 48 bits */
     int pll_state;

@@ -11,8 +11,7 @@
 #define TKEEP_WORDS 2
 #define TUSER_WORDS 3
 #define SAMPLE_WORDS 20
-#define LANE_VALUE_BITS 14
-#define LANE_VALUE_WORDS 14
+#define LANE_VALUE_WORDS 15
 
 typedef struct {
     lcr_fx_t *fx;
@@ -153,7 +152,8 @@ void lcr_fx_dpi_obs_rot_data(void *handle, svBitVecVal *data)
     slot_words(model, &observed(model)->rot_s5, 10, SAMPLE_WORDS, data);
 }
 
-/* pll_sens_s6, pll_power_s6 and pll_cross_s6 for which 0, 1 and 2 */
+/* pll_sens_s6, pll_power_s6 (14 bits a lane) and pll_cross_s6 (15 bits) for which 0, 1
+   and 2 */
 void lcr_fx_dpi_obs_pll_lanes(void *handle, int which, svBitVecVal *data)
 {
     dpi_model_t *model = (dpi_model_t *)handle;
@@ -162,7 +162,7 @@ void lcr_fx_dpi_obs_pll_lanes(void *handle, int which, svBitVecVal *data)
                       : which == 1 ? obs->pll_power_s6 : obs->pll_cross_s6;
     uint32_t packed[LANE_VALUE_WORDS] = {0};
 
-    lcr_fx_pack_lanes(lcr_fx_lanes(model->fx), LANE_VALUE_BITS, values, packed);
+    lcr_fx_pack_lanes(lcr_fx_lanes(model->fx), which == 2 ? 15 : 14, values, packed);
     for (int w = 0; w < LANE_VALUE_WORDS; w++)
         data[w] = packed[w];
 }

@@ -111,8 +111,8 @@ import "DPI-C" function int lcr_fx_dpi_obs(input chandle model, input int id);
 import "DPI-C" function void lcr_fx_dpi_obs_ing_data(input chandle model, output bit [511:0] data);
 import "DPI-C" function void lcr_fx_dpi_obs_agc_data(input chandle model, output bit [639:0] data);
 import "DPI-C" function void lcr_fx_dpi_obs_rot_data(input chandle model, output bit [639:0] data);
-// which: 0 pll_sens_s6, 1 pll_power_s6, 2 pll_cross_s6
+// which: 0 pll_sens_s6 and 1 pll_power_s6 in the low 448 bits, 2 pll_cross_s6
 import "DPI-C" function void lcr_fx_dpi_obs_pll_lanes(input chandle model, input int which,
-                                                      output bit [447:0] data);
+                                                      output bit [479:0] data);
 
 `endif

@@ -204,6 +204,16 @@ static void test_pll(void)
     check("cross at full scale", lcr_fx_pll_cross(-512, -512), 8192);
     check("cross -512 511", lcr_fx_pll_cross(-512, 511), -8176);
     check("cross rounds a tie up", lcr_fx_pll_cross(-4, 4), 0);
+    {
+        int values[8] = {8192, -8176, 1, -1, 0, 0, 0, 0};
+        uint32_t words[4];
+
+        lcr_fx_pack_lanes(8, 15, values, words);
+        check("c packed in 15 bits", words[0], 0x70082000u);
+        check("c packed across a word", words[1], 0x0FFFE000u);
+        lcr_fx_pack_lanes(8, 14, values, words);
+        check("b packed in 14 bits", words[0] & 0x3FFFu, 0x2000u);
+    }
     check("HP", lcr_fx_pll_scaled_sens(2000, 201, 0x000D0D90u), 5452125);
     check("HI", lcr_fx_pll_scaled_sens(2000, 201, 0x0014094Cu), 3737344);
     check("HP at full scale", lcr_fx_pll_scaled_sens(-131072, 1023, 0x001E0FFFu), -2144862720);
