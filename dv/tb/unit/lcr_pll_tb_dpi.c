@@ -65,6 +65,8 @@ typedef struct {
     slot_tag_t s6;
     int eps[LCR_FX_MAX_LANES];
     int sens[LCR_FX_MAX_LANES];
+    int power[LCR_FX_MAX_LANES];
+    int cross[LCR_FX_MAX_LANES];
     slot_tag_t s7;
     int64_t error_sum;
     int64_t sens_sum;
@@ -115,6 +117,7 @@ enum {
     CORNER_NU_WRAP,
     CORNER_LINEAR_SAT,
     CORNER_I_MIN,
+    CORNER_PRODUCTS_FULL,
     CORNER_BIG_EXP,
     CORNER_RESET_GAINS,
     CORNER_COMMIT_GAINS,
@@ -153,6 +156,7 @@ static const char *const corner_name[CORNER_COUNT] = {
     "nu wrapped",
     "linear detector saturated",
     "I = -512",
+    "b and c at 8192",
     "gain exponent 29 or more",
     "loop step on the reset gains",
     "commit changing gains in the loop",
@@ -890,10 +894,14 @@ static void detector_step(const stimulus_t *in, reference_t *next)
 
         next->eps[k] = lcr_fx_pll_eps(i, q, linear);
         next->sens[k] = (int)reference_round((int64_t)i * i - (int64_t)q * q, 6);
+        next->power[k] = (int)reference_round((int64_t)i * i + (int64_t)q * q, 6);
+        next->cross[k] = (int)reference_round((int64_t)i * q, 5);
         if (in->valid && linear && lcr_fx_rnd((int64_t)q * i, 4) != next->eps[k])
             bench.corner[CORNER_LINEAR_SAT]++;
         if (in->valid && i == -512)
             bench.corner[CORNER_I_MIN]++;
+        if (in->valid && next->power[k] == 8192 && next->cross[k] == 8192)
+            bench.corner[CORNER_PRODUCTS_FULL]++;
     }
     next->s6.valid = in->valid;
     next->s6.gap = in->gap;
@@ -1055,6 +1063,21 @@ void lcr_pll_tb_expected_seq(int *handoff_ack, int *hold, int *stale, int *agc_r
     *fll_restart = bench.ref.fll_restart;
 }
 
+/* s, b and c of a lane and S, with the valid flags of their slots */
+void lcr_pll_tb_expected_lane(int lane, int *valid, int *sens, int *power, int *cross)
+{
+    *valid = bench.ref.s6.valid;
+    *sens = bench.ref.sens[lane];
+    *power = bench.ref.power[lane];
+    *cross = bench.ref.cross[lane];
+}
+
+void lcr_pll_tb_expected_sens_sum(int *valid, int *sens_sum)
+{
+    *valid = bench.ref.s7.valid;
+    *sens_sum = (int)bench.ref.sens_sum;
+}
+
 int lcr_pll_tb_shadow(int index)
 {
     return (int)bench.in.shadow.reg[index];
@@ -1107,6 +1130,20 @@ int lcr_pll_tb_model_differs(int cycle)
         printf("MISMATCH cycle %d model stale/agc_restart/fll_restart expected %d/%d/%d "
                "observed %d/%d/%d\n", cycle, bench.ref.stale, bench.ref.agc_restart,
                bench.ref.fll_restart, pll->stale, pll->agc_restart, pll->fll_restart);
+        bad = 1;
+    }
+    for (int k = 0; k < bench.lanes && bench.ref.s6.valid; k++)
+        if (pll->sens[k] != bench.ref.sens[k] || pll->power[k] != bench.ref.power[k]
+            || pll->cross[k] != bench.ref.cross[k]) {
+            printf("MISMATCH cycle %d model lane %d s/b/c expected %d/%d/%d observed %d/%d/%d\n",
+                   cycle, k, bench.ref.sens[k], bench.ref.power[k], bench.ref.cross[k],
+                   pll->sens[k], pll->power[k], pll->cross[k]);
+            bad = 1;
+            break;
+        }
+    if (bench.ref.s7.valid && pll->sens_sum != bench.ref.sens_sum) {
+        printf("MISMATCH cycle %d model S expected %lld observed %lld\n", cycle,
+               (long long)bench.ref.sens_sum, (long long)pll->sens_sum);
         bad = 1;
     }
     if (pll->lock_clear != bench.ref.lock_clear) {
