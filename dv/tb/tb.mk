@@ -13,15 +13,20 @@ TB_C_SOURCES := -I sw -I dv/model $(TB_DIR)/lcr_tb_dpi.c $(TB_DIR)/lcr_tb_dpi_un
 
 TEST ?= smoke
 SEED ?= 1
-TB_LOG = $(TB_BUILD)/$(TEST)_$(SEED).log
+LANES ?= 32
+
+# runs of a reduced build keep their logs apart from the full-size ones
+TB_LANE_TAG = $(if $(filter-out 32,$(LANES)),_lanes$(LANES))
+TB_LOG = $(TB_BUILD)/$(TEST)$(TB_LANE_TAG)_$(SEED).log
+TB_DEFINES = $(call sim_define,LCR_TB_LANES,$(LANES))
 TB_PLUSARGS = +TEST=$(TEST) +SEED=$(SEED) $(if $(DF_MHZ),+DF_MHZ=$(DF_MHZ)) \
   $(if $(ESN0_DB),+ESN0_DB=$(ESN0_DB)) $(if $(BLT),+BLT=$(BLT)) $(if $(NSYM),+NSYM=$(NSYM)) \
   $(if $(NOMODEL),+NOMODEL)
 
 # XINIT=1 starts every register of the DUT from random values
 TB_COMMAND = $(if $(XINIT),\
-  $(call sim_run_xinit,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_DUT),$(TB_PLUSARGS)),\
-  $(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_PLUSARGS)))
+  $(call sim_run_xinit,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_DUT),$(TB_DEFINES) $(TB_PLUSARGS)),\
+  $(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(SEED),$(TB_DEFINES) $(TB_PLUSARGS)))
 
 # CI runs, each a test, a seed and its arguments, with the seed naming the log. The bounds
 # behind them:
@@ -75,12 +80,49 @@ TB_RUN_modes_1 := TEST=modes SEED=1
 TB_RUN_nco_1 := TEST=nco SEED=1
 TB_RUN_slips_10 := TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576
 
+# Runs of the 8-lane build, which is the size that goes through layout and netlist
+# simulation, with the bounds above. Offsets are in Hz at 768 MBaud: the pull-in from
+# 2.5 MHz takes as many symbols by (8) as 10 MHz does at 32 lanes, and 75 MHz is the
+# same share of fs/4 as 300 MHz at 32 lanes. At -5 dB 2^20 symbols keep lock over as
+# many clocks as 2^22 do at 32 lanes.
+TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
+  lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
+  lanes8_acquire_4 lanes8_doppler_1 lanes8_handoff_1 lanes8_clamp_1 lanes8_fade_11 \
+  lanes8_pijump_1 lanes8_misc_1 lanes8_modes_1 lanes8_nco_1
+TB_RUN_lanes8_smoke_1 := TEST=smoke SEED=1 NSYM=131072 LANES=8
+TB_RUN_lanes8_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1 LANES=8
+TB_RUN_lanes8_latency_1 := TEST=latency SEED=1 NSYM=160000 LANES=8
+TB_RUN_lanes8_errors_1 := TEST=errors SEED=1 LANES=8
+TB_RUN_lanes8_reset_1 := TEST=reset SEED=1 LANES=8
+TB_RUN_lanes8_pullin_5 := TEST=pullin SEED=5 DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 LANES=8
+TB_RUN_lanes8_variance_1 := TEST=variance SEED=1 BLT=0.001 ESN0_DB=10 NSYM=1048576 LANES=8
+TB_RUN_lanes8_variance_5 := TEST=variance SEED=5 BLT=0.0005 ESN0_DB=-5 NSYM=1048576 LANES=8
+TB_RUN_lanes8_acquire_3 := TEST=acquire SEED=3 DF_MHZ=75 ESN0_DB=10 LANES=8
+TB_RUN_lanes8_acquire_4 := TEST=acquire SEED=4 DF_MHZ=-75 ESN0_DB=10 LANES=8
+TB_RUN_lanes8_doppler_1 := TEST=doppler SEED=1 LANES=8
+TB_RUN_lanes8_handoff_1 := TEST=handoff SEED=1 LANES=8
+TB_RUN_lanes8_clamp_1 := TEST=clamp SEED=1 LANES=8
+TB_RUN_lanes8_fade_11 := TEST=fade SEED=11 ESN0_DB=6 LANES=8
+TB_RUN_lanes8_pijump_1 := TEST=pijump SEED=1 LANES=8
+TB_RUN_lanes8_misc_1 := TEST=misc SEED=1 LANES=8
+TB_RUN_lanes8_modes_1 := TEST=modes SEED=1 LANES=8
+TB_RUN_lanes8_nco_1 := TEST=nco SEED=1 LANES=8
+
 # Acquisition sweep of Target 2: 20 seeds with offsets spread evenly over -300 to +300 MHz
 # at 10 dB. It runs without the model, which the acquire runs above compare.
 SWEEP_SEEDS := $(shell seq 1 20)
 sweep_offset = $(shell awk 'BEGIN { printf "%.2f", -300 + 600 * ($(1) - 1) / 19 }')
 
-.PHONY: sim test-top acquire-sweep
+# make test-top runs the CI runs and the sweep's seeds side by side, TB_JOBS at a time,
+# longest first. Each run leaves its log, a .out file with what make sim printed and a
+# .status file holding pass or fail.
+TB_JOBS ?= $(shell nproc)
+TB_CI_DIR := $(TB_BUILD)/ci
+TB_CI_RUNS := $(TB_TESTS) $(TB_TESTS_LANES8)
+TB_CI_LONG := $(filter variance_5 acquire_3 acquire_4 latency_1,$(TB_CI_RUNS))
+TB_CI_SHORT := $(filter-out $(TB_CI_LONG),$(TB_CI_RUNS))
+
+.PHONY: sim test-top acquire-sweep sweep-runs sweep-summary
 
 # A run passes only with a zero exit and a PASS line in its log.
 sim:
@@ -91,29 +133,60 @@ sim:
 	  echo "$(TEST) seed $(SEED) failed, log in $(TB_LOG)"; exit 1; fi
 
 test-top:
+	@rm -rf $(TB_CI_DIR) $(TB_BUILD)/sweep_*.status; mkdir -p $(TB_CI_DIR)
+	@$(MAKE) --no-print-directory -k -j $(TB_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
+	  $(addprefix ci-run-,$(TB_CI_LONG)) $(addprefix sweep-seed-,$(SWEEP_SEEDS)) \
+	  $(addprefix ci-run-,$(TB_CI_SHORT)) || true
 	@pass=0; fail=0; \
-	$(foreach run,$(TB_TESTS),\
-	  if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sim $(TB_RUN_$(run)); then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); fi;) \
-	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) acquire-sweep; then pass=$$((pass + 1)); \
-	else fail=$$((fail + 1)); fi; \
+	$(foreach run,$(TB_CI_RUNS),\
+	  if [ "$$(cat $(TB_CI_DIR)/$(run).status 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "FAILED $(run): $(TB_RUN_$(run))"; \
+	    sed 's/^/  /' $(TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
+	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-summary; then \
+	  pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-# Each run prints one ACQUIRE line. A run that lacks it, fails a check or exits with an
-# error counts against the sweep.
-acquire-sweep:
+define ci_run_rule
+ci-run-$(1):
+	@mkdir -p $$(TB_CI_DIR)
+	@$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) sim $$(TB_RUN_$(1)) \
+	  > $$(TB_CI_DIR)/$(1).out 2>&1; \
+	if [ $$$$? -eq 0 ]; then echo pass > $$(TB_CI_DIR)/$(1).status; echo "pass $(1)"; \
+	else echo fail > $$(TB_CI_DIR)/$(1).status; echo "FAIL $(1)"; fi
+endef
+$(foreach run,$(TB_CI_RUNS),$(eval $(call ci_run_rule,$(run))))
+
+# One seed of the sweep. A run that lacks its ACQUIRE line, fails a check or exits with
+# an error counts against the sweep.
+sweep-seed-%:
 	@mkdir -p $(TB_BUILD)
-	@rm -f $(TB_BUILD)/sweep.txt; misses=0; \
-	$(foreach s,$(SWEEP_SEEDS),\
-	  log=$(TB_BUILD)/sweep_$(s).log; \
-	  $(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$(s),+TEST=acquire +SEED=$(s) +DF_MHZ=$(call sweep_offset,$(s)) +ESN0_DB=10 +NOMODEL) > $$log 2>&1; \
-	  status=$$?; line=$$(grep -m1 '^ACQUIRE' $$log); \
-	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $$log || [ -z "$$line" ]; then \
-	    misses=$$((misses + 1)); \
-	    echo "failed: seed $(s), $(call sweep_offset,$(s)) MHz, exit status $$status: $${line:-no result}, log in $$log"; \
-	  else echo "$$line" >> $(TB_BUILD)/sweep.txt; fi;) \
+	@log=$(TB_BUILD)/sweep_$*.log; \
+	$(call sim_run,$(TB_FILELIST),$(TB_C_SOURCES),$(TB_TOP),$*,+TEST=acquire +SEED=$* +DF_MHZ=$(call sweep_offset,$*) +ESN0_DB=10 +NOMODEL) > $$log 2>&1; \
+	status=$$?; line=$$(grep -m1 '^ACQUIRE' $$log); \
+	if [ $$status -ne 0 ] || ! grep -q '^PASS' $$log || [ -z "$$line" ]; then \
+	  echo "failed: seed $*, $(call sweep_offset,$*) MHz, exit status $$status: $${line:-no result}, log in $$log" \
+	    > $(TB_BUILD)/sweep_$*.status; \
+	else echo "$$line" > $(TB_BUILD)/sweep_$*.status; fi
+
+sweep-runs: $(addprefix sweep-seed-,$(SWEEP_SEEDS))
+
+sweep-summary:
+	@misses=0; rm -f $(TB_BUILD)/sweep.txt; \
+	for s in $(SWEEP_SEEDS); do \
+	  line=$$(cat $(TB_BUILD)/sweep_$$s.status 2>/dev/null); \
+	  case "$$line" in \
+	    ACQUIRE*) echo "$$line" >> $(TB_BUILD)/sweep.txt ;; \
+	    "") misses=$$((misses + 1)); echo "failed: seed $$s, no result" ;; \
+	    *) misses=$$((misses + 1)); echo "$$line" ;; \
+	  esac; \
+	done; \
 	worst=$$(sort -t' ' -k8,8n $(TB_BUILD)/sweep.txt 2>/dev/null | tail -n 1); \
-	echo "acquisition sweep, model compare off (+NOMODEL): $$((20 - misses)) of 20 seeds passed, each locking within 2^18 symbols"; \
+	echo "acquisition sweep, model compare off (+NOMODEL): $$(($(words $(SWEEP_SEEDS)) - misses)) of $(words $(SWEEP_SEEDS)) seeds passed, each locking within 2^18 symbols"; \
 	echo "worst case: $${worst:-none}"; \
 	[ $$misses -eq 0 ]
+
+acquire-sweep:
+	@rm -f $(TB_BUILD)/sweep_*.status
+	@$(MAKE) --no-print-directory -k -j $(TB_JOBS) -f $(firstword $(MAKEFILE_LIST)) sweep-runs || true
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-summary
