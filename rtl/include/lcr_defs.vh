@@ -29,17 +29,23 @@ localparam integer LCR_TANH_ADDR_W = 6;
 localparam integer LCR_TANH_W = 7;
 localparam integer LCR_EPS_W = 14;          // per-lane error, LSB 2^-8
 localparam integer LCR_SENS_W = 14;         // per-lane I^2-Q^2, LSB 2^-6
-localparam integer LCR_SHAT_W = 16;         // scaled block sensitivity
 localparam integer LCR_DQ_SHIFT = 10;       // delta LSBs dropped for compensation
 localparam integer LCR_DQ_W = 22;
 localparam integer LCR_DSUM_W = 26;
 localparam integer LCR_DNU_W = 24;         // integrator term of the compensation
 localparam integer LCR_COMP_SHIFT = 17;
-localparam integer LCR_EC_W = 20;           // compensated block error
-localparam integer LCR_GAIN_RND = 12;       // Kp and Ki mantissa fraction bits
 localparam integer LCR_KMANT_W = 12;
 localparam integer LCR_KEXP_W = 5;
+localparam integer LCR_KEXP_MAX = (1 << LCR_KEXP_W) - 1;
 localparam integer LCR_COMPM_W = 10;
+localparam integer LCR_KCOMP_W = LCR_COMPM_W + LCR_KMANT_W;  // COMP_M times a gain mantissa
+localparam integer LCR_KSHIFT_W = LCR_KMANT_W + LCR_KEXP_MAX;  // mantissa shifted by its exponent
+localparam integer LCR_HS_W = 33;           // HP and HI, up to 32 lanes
+localparam integer LCR_HS_SH_W = LCR_HS_W + LCR_KEXP_MAX;
+localparam integer LCR_FILT_RND = 29;       // filter sums, rounded at 2^29
+localparam integer LCR_TP_W = 61;           // TP and TI
+localparam integer LCR_TI_SH_W = LCR_TP_W + LCR_KEXP_MAX;  // TI shifted by KI_E
+localparam integer LCR_DV_W = 48;           // integrator step, saturated
 localparam integer LCR_LOOP_DELAY = 6;      // blocks from a rotation to the first one using its error
 
 // decide
