@@ -1,5 +1,5 @@
 // Carrier PLL. Every lane forms its phase error and sensitivity at edge 6, the loop sums
-// them and scales the sensitivity at edge 7, and at edge 8 the delay-compensated PI filter
+// them and scales the sensitivity by the gains at edge 7, and at edge 8 the delay-compensated PI filter
 // writes the phase step and the integrator while the acquisition sequencer steps. The
 // sequencer also takes the FLL's hand-off and parks the loop in holdover during fades.
 
@@ -139,16 +139,22 @@ module lcr_pll (
   end
 
   // detector select
-  reg  pll_det_linear_active;
-  wire pll_det_linear_used = rot_commit_s5 ? csr_det_linear : pll_det_linear_active;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pll_det_linear_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire pll_det_linear_used;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pll_det_linear_active <= LCR_RST_LOOP_CFG[LCR_LOOP_DET_LINEAR];
-    end else if (rot_commit_s5) begin
-      pll_det_linear_active <= csr_det_linear;
-    end
-  end
+  lcr_commit_reg #(
+      .WIDTH      (1),
+      .RESET_VALUE(LCR_RST_LOOP_CFG[LCR_LOOP_DET_LINEAR])
+  ) u_det_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(rot_commit_s5),
+      .shadow(csr_det_linear),
+      .active(pll_det_linear_active),
+      .used  (pll_det_linear_used)
+  );
 
   // lane detectors
   wire [ LANES*LCR_EPS_W-1:0] pll_eps_s6;

@@ -85,48 +85,60 @@ module lcr_pll_seq (
 
   // active copies
   // GEAR selects the gains at edge 7, the other fields act in the step at edge 8.
-  reg [GEAR_W-1:0] pll_gear_active;
-  reg pll_fll_disable_active;
-  reg [DWELL_W-1:0] pll_gear_dwell_active;
-  reg [TIMEOUT_W-1:0] pll_acq_timeout_active;
-  reg [UNLOCK_W-1:0] pll_unlock_n_active;
-  reg [HOLD_W-1:0] pll_hold_limit_active;
-  reg [GRACE_W-1:0] pll_grace_active;
+  localparam integer STEP_FIELDS_W = 1 + DWELL_W + TIMEOUT_W + UNLOCK_W + HOLD_W + GRACE_W;
+  localparam [STEP_FIELDS_W-1:0] STEP_FIELDS_RST = {
+    LCR_RST_LOOP_CFG[LCR_LOOP_FLL_DISABLE],
+    LCR_RST_GEAR_DWELL[DWELL_W-1:0],
+    LCR_RST_ACQ_TIMEOUT[TIMEOUT_W-1:0],
+    LCR_RST_UNLOCK_N[UNLOCK_W-1:0],
+    LCR_RST_HOLD_CFG[HOLD_W-1:0],
+    LCR_RST_FADE_EXIT[LCR_GRACE_LSB+:GRACE_W]
+  };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pll_gear_active <= LCR_RST_LOOP_CFG[LCR_LOOP_GEAR_LSB+:GEAR_W];
-    end else if (pll_commit_s6) begin
-      pll_gear_active <= csr_gear;
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GEAR_W-1:0] pll_gear_active;
+  wire [STEP_FIELDS_W-1:0] pll_step_fields_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GEAR_W-1:0] pll_gear_used;
+  wire pll_fll_disable_used;
+  wire [DWELL_W-1:0] pll_gear_dwell_used;
+  wire [TIMEOUT_W-1:0] pll_acq_timeout_used;
+  wire [UNLOCK_W-1:0] pll_unlock_n_used;
+  wire [HOLD_W-1:0] pll_hold_limit_used;
+  wire [GRACE_W-1:0] pll_grace_used;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pll_fll_disable_active <= LCR_RST_LOOP_CFG[LCR_LOOP_FLL_DISABLE];
-      pll_gear_dwell_active  <= LCR_RST_GEAR_DWELL[DWELL_W-1:0];
-      pll_acq_timeout_active <= LCR_RST_ACQ_TIMEOUT[TIMEOUT_W-1:0];
-      pll_unlock_n_active    <= LCR_RST_UNLOCK_N[UNLOCK_W-1:0];
-      pll_hold_limit_active  <= LCR_RST_HOLD_CFG[HOLD_W-1:0];
-      pll_grace_active       <= LCR_RST_FADE_EXIT[LCR_GRACE_LSB+:GRACE_W];
-    end else if (pll_commit_s7) begin
-      pll_fll_disable_active <= csr_fll_disable;
-      pll_gear_dwell_active  <= csr_gear_dwell;
-      pll_acq_timeout_active <= csr_acq_timeout;
-      pll_unlock_n_active    <= csr_unlock_n;
-      pll_hold_limit_active  <= csr_hold_limit;
-      pll_grace_active       <= csr_grace;
-    end
-  end
+  lcr_commit_reg #(
+      .WIDTH      (GEAR_W),
+      .RESET_VALUE(LCR_RST_LOOP_CFG[LCR_LOOP_GEAR_LSB+:GEAR_W])
+  ) u_gear_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(pll_commit_s6),
+      .shadow(csr_gear),
+      .active(pll_gear_active),
+      .used  (pll_gear_used)
+  );
 
-  wire [GEAR_W-1:0] pll_gear_used = pll_commit_s6 ? csr_gear : pll_gear_active;
-  wire pll_fll_disable_used = pll_commit_s7 ? csr_fll_disable : pll_fll_disable_active;
-  wire [DWELL_W-1:0] pll_gear_dwell_used = pll_commit_s7 ? csr_gear_dwell : pll_gear_dwell_active;
-  wire [TIMEOUT_W-1:0] pll_acq_timeout_used =
-      pll_commit_s7 ? csr_acq_timeout : pll_acq_timeout_active;
-  wire [UNLOCK_W-1:0] pll_unlock_n_used = pll_commit_s7 ? csr_unlock_n : pll_unlock_n_active;
-  wire [HOLD_W-1:0] pll_hold_limit_used = pll_commit_s7 ? csr_hold_limit : pll_hold_limit_active;
-  wire [GRACE_W-1:0] pll_grace_used = pll_commit_s7 ? csr_grace : pll_grace_active;
+  lcr_commit_reg #(
+      .WIDTH      (STEP_FIELDS_W),
+      .RESET_VALUE(STEP_FIELDS_RST)
+  ) u_step_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(pll_commit_s7),
+      .shadow({
+        csr_fll_disable, csr_gear_dwell, csr_acq_timeout, csr_unlock_n, csr_hold_limit, csr_grace
+      }),
+      .active(pll_step_fields_active),
+      .used({
+        pll_fll_disable_used,
+        pll_gear_dwell_used,
+        pll_acq_timeout_used,
+        pll_unlock_n_used,
+        pll_hold_limit_used,
+        pll_grace_used
+      })
+  );
 
   // state decode
   wire pll_in_fll = (pll_state == LCR_ST_FLL);
