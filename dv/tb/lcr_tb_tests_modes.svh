@@ -62,18 +62,20 @@
     return v;
   endfunction
 
-  // gain register value times the error, at the 2^-12 scale of the mantissa
-  function automatic longint gain_product(longint error, bit [31:0] gain);
-    longint mantissa = longint'(gain[11:0]);
-    int exponent = int'(gain[20:16]);
-    return rnd(error * mantissa * (longint'(1) <<< exponent), 12);
+  typedef logic signed [127:0] wide_t;
+
+  function automatic wide_t wide_rnd(wide_t v, int s);
+    if (s == 0) return v;
+    return (v + (wide_t'(1) <<< (s - 1))) >>> s;
   endfunction
 
-  // E_c of one block, from its rotated samples and the loop's own recent corrections
-  function automatic longint compensated_error(bit [SMP_W-1:0] data, loop_settings_t set,
-                                               longint dq_sum, longint w);
-    longint e, s, s_hat, d, x, eps, product;
+  // block sums E and S of one block's rotated samples
+  function automatic void block_sums(bit [SMP_W-1:0] data, loop_settings_t set, output longint e,
+                                     output longint s);
+    longint eps, product;
     int i, q, index;
+    e = 0;
+    s = 0;
     for (int k = 0; k < LANES; k++) begin
       i = int'($signed(data[20*k+:10]));
       q = int'($signed(data[20*k+10+:10]));
@@ -87,10 +89,15 @@
       e += eps;
       s += rnd(longint'(i) * i - longint'(q) * q, 6);
     end
-    s_hat = saturate(rnd(s * longint'(set.comp[9:0]), 8), 16);
-    d = dq_sum + saturate((LANES * w) >>> 26, 24);
-    x = rnd(s_hat * d, 17);
-    return saturate(e - x, 20);
+  endfunction
+
+  // one filter sum, KM E 2^17 - rnd(S COMP_M KM, 8) D, shifted by the exponent and rounded
+  function automatic wide_t filter_sum(longint e, longint s, longint d, bit [31:0] comp,
+                                       bit [31:0] gain);
+    wide_t mantissa = wide_t'(gain[11:0]);
+    wide_t h = wide_rnd(wide_t'(s) * wide_t'(comp[9:0]) * mantissa, 8);
+    wide_t t = mantissa * wide_t'(e) * (wide_t'(1) <<< 17) - h * wide_t'(d);
+    return wide_rnd(t <<< int'(gain[20:16]), 29);
   endfunction
 
   function automatic bit tracking_gains(loop_settings_t set, int state);
@@ -101,10 +108,16 @@
   function automatic void step_outputs(bit [SMP_W-1:0] data, loop_settings_t set, int state,
                                        longint dq_sum, longint w, output longint delta,
                                        output longint dv);
-    longint ec = compensated_error(data, set, dq_sum, w);
+    longint e, s, d;
+    wide_t dv_full;
     bit trk = tracking_gains(set, state);
-    delta = longint'($signed(32'(gain_product(ec, trk ? set.kp_trk : set.kp_acq))));
-    dv = gain_product(ec, trk ? set.ki_trk : set.ki_acq);
+    block_sums(data, set, e, s);
+    d = dq_sum + saturate((LANES * w) >>> 26, 24);
+    delta = longint'($signed(32'(filter_sum(e, s, d, set.comp, trk ? set.kp_trk : set.kp_acq))));
+    dv_full = filter_sum(e, s, d, set.comp, trk ? set.ki_trk : set.ki_acq);
+    if (dv_full > wide_t'(48'sh7FFF_FFFF_FFFF)) dv = 64'sh7FFF_FFFF_FFFF;
+    else if (dv_full < -(wide_t'(1) <<< 47)) dv = -(64'sh1 <<< 47);
+    else dv = longint'(dv_full);
   endfunction
 
   function automatic bit [31:0] merged(bit [31:0] old, bit [31:0] bytes, reg_e id);
