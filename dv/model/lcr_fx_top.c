@@ -315,7 +315,7 @@ static uint32_t get_bits(const uint32_t *words, int lsb, int width)
 
 void lcr_fx_pack_tdata(int lanes, const lcr_fx_out_t *out, uint32_t *words)
 {
-    memset(words, 0, (size_t)(10 * lanes / 32) * sizeof(uint32_t));
+    memset(words, 0, (size_t)((10 * lanes + 31) / 32) * sizeof(uint32_t));
     for (int h = 0; h < out->beats; h++) {
         int base = h * 5 * lanes;
         for (int k = 0; k < lanes; k++) {
