@@ -1,9 +1,10 @@
 // Delay compensation of the carrier loop, edge 7. The phase steps issued since a block was
 // rotated would already have removed part of its error, and the filter subtracts S COMP_M
 // times that phase, D. Here we form HP and HI from the block sensitivity and the prepared
-// COMP_M gain products, shifted up by the gain exponents, and the part of D that does not
-// depend on the newest step. The newest step enters at edge 8 straight from the delta
-// register, so the recurrence closes in one clock.
+// COMP_M gain products, and the part of D that does not depend on the newest step. That
+// part leaves as radix-4 digits of its negative, so edge 8 adds its rows at once without
+// recoding it. The newest step enters at edge 8 straight from the delta register, so the
+// recurrence closes in one clock.
 
 module lcr_pll_comp (
     clk,
@@ -11,13 +12,13 @@ module lcr_pll_comp (
     pll_sens_total,
     pll_kcomp_prop,
     pll_kcomp_int,
-    pll_kp_exp,
-    pll_ki_exp,
     pll_dq_last,
     pll_dv_last,
     pll_prop_scale_s7,
     pll_int_scale_s7,
-    pll_dq_part_s7
+    pll_part_one_s7,
+    pll_part_two_s7,
+    pll_part_flip_s7
 );
 
   parameter LANES = 32;
@@ -29,9 +30,10 @@ module lcr_pll_comp (
   `include "lcr_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer HS_PROD_W = SUM_W + LCR_KCOMP_W + 1;
+  localparam integer HS_PROD_W = SUM_W + LCR_KCOMP_W;
   localparam integer HS_RND_W = HS_PROD_W - 8;
   localparam integer PART_W = LCR_DSUM_W;
+  localparam integer PART_DIGITS = PART_W / 2;
   localparam integer DQ_SUM_W = LCR_DQ_W + 2;
   localparam integer WEIGHT_W = LCR_DV_W + 4;
   localparam integer NU_SHIFT = 26 - $clog2(LANES);
@@ -45,13 +47,13 @@ module lcr_pll_comp (
   input signed [SUM_W-1:0] pll_sens_total;
   input [LCR_KCOMP_W-1:0] pll_kcomp_prop;
   input [LCR_KCOMP_W-1:0] pll_kcomp_int;
-  input [LCR_KEXP_W-1:0] pll_kp_exp;
-  input [LCR_KEXP_W-1:0] pll_ki_exp;
   input signed [LCR_DQ_W-1:0] pll_dq_last;
   input signed [LCR_DV_W-1:0] pll_dv_last;
-  output reg signed [LCR_TP_W-1:0] pll_prop_scale_s7;
-  output reg signed [LCR_HS_SH_W-1:0] pll_int_scale_s7;
-  output reg signed [PART_W-1:0] pll_dq_part_s7;
+  output reg signed [LCR_HS_W-1:0] pll_prop_scale_s7;
+  output reg signed [LCR_HS_W-1:0] pll_int_scale_s7;
+  output reg [PART_DIGITS-1:0] pll_part_one_s7;
+  output reg [PART_DIGITS-1:0] pll_part_two_s7;
+  output reg [PART_DIGITS-1:0] pll_part_flip_s7;
 
   // HP and HI
   // Rounding drops the low bits of the biased products.
@@ -64,19 +66,12 @@ module lcr_pll_comp (
   ) + HS_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire signed [LCR_HS_SH_W-1:0] pll_prop_sens = {
-    {(LCR_HS_SH_W - HS_RND_W) {pll_prop_prod[HS_PROD_W-1]}}, pll_prop_prod[HS_PROD_W-1:8]
+  wire signed [LCR_HS_W-1:0] pll_prop_sens = {
+    {(LCR_HS_W - HS_RND_W) {pll_prop_prod[HS_PROD_W-1]}}, pll_prop_prod[HS_PROD_W-1:8]
   };
-  wire signed [LCR_HS_SH_W-1:0] pll_int_sens = {
-    {(LCR_HS_SH_W - HS_RND_W) {pll_int_prod[HS_PROD_W-1]}}, pll_int_prod[HS_PROD_W-1:8]
+  wire signed [LCR_HS_W-1:0] pll_int_sens = {
+    {(LCR_HS_W - HS_RND_W) {pll_int_prod[HS_PROD_W-1]}}, pll_int_prod[HS_PROD_W-1:8]
   };
-
-  // The proportional path only needs TP 2^KP_E modulo 2^61, because delta keeps bits 29 to
-  // 60 of it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [LCR_HS_SH_W-1:0] pll_prop_shifted = pll_prop_sens <<< pll_kp_exp;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [LCR_HS_SH_W-1:0] pll_int_shifted = pll_int_sens <<< pll_ki_exp;
 
   // step history
   reg signed [LCR_DQ_W-1:0] pll_dq_hist1;
@@ -129,16 +124,29 @@ module lcr_pll_comp (
       {{(PART_W - DQ_SUM_W) {pll_dq_sum[DQ_SUM_W-1]}}, pll_dq_sum} +
       {{(PART_W - LCR_DNU_W) {pll_nu_term[LCR_DNU_W-1]}}, pll_nu_term};
 
+  // Booth recoding of -part
+  // A digit of 0 may carry the flip, and its row of ones and the flip bit then cancel.
+  wire [PART_W:0] pll_part_bits = {pll_dq_part, 1'b0};
+  integer digit;
+
   // edge 7
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pll_prop_scale_s7 <= {LCR_TP_W{1'b0}};
-      pll_int_scale_s7  <= {LCR_HS_SH_W{1'b0}};
-      pll_dq_part_s7    <= {PART_W{1'b0}};
+      pll_prop_scale_s7 <= {LCR_HS_W{1'b0}};
+      pll_int_scale_s7  <= {LCR_HS_W{1'b0}};
+      pll_part_one_s7   <= {PART_DIGITS{1'b0}};
+      pll_part_two_s7   <= {PART_DIGITS{1'b0}};
+      pll_part_flip_s7  <= {PART_DIGITS{1'b0}};
     end else begin
-      pll_prop_scale_s7 <= pll_prop_shifted[LCR_TP_W-1:0];
-      pll_int_scale_s7  <= pll_int_shifted;
-      pll_dq_part_s7    <= pll_dq_part;
+      pll_prop_scale_s7 <= pll_prop_sens;
+      pll_int_scale_s7  <= pll_int_sens;
+      for (digit = 0; digit < PART_DIGITS; digit = digit + 1) begin
+        pll_part_one_s7[digit] <= pll_part_bits[2*digit+1] ^ pll_part_bits[2*digit];
+        pll_part_two_s7[digit] <= pll_part_bits[2*digit+2] ?
+            !pll_part_bits[2*digit+1] && !pll_part_bits[2*digit] :
+            pll_part_bits[2*digit+1] && pll_part_bits[2*digit];
+        pll_part_flip_s7[digit] <= !pll_part_bits[2*digit+2];
+      end
     end
   end
 

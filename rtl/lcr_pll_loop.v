@@ -39,12 +39,12 @@ module lcr_pll_loop (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SUM_W = LCR_EPS_W + $clog2(LANES);
-  localparam integer PART_W = LCR_DSUM_W;
   localparam integer GAIN_FIELDS_W = 4 * (LCR_KMANT_W + LCR_KEXP_W);
   localparam integer KCOMP_FIELDS_W = 4 * LCR_KCOMP_W;
   localparam integer PROP_ERR_W = LCR_TP_W - LCR_COMP_SHIFT;
-  localparam integer INT_ERR_W = LCR_TI_SH_W - LCR_COMP_SHIFT;
-  localparam integer NU_SUM_W = LCR_NU_W + LCR_FILT_RND;
+  localparam integer PART_DIGITS = LCR_DSUM_W / 2;
+  localparam integer DQ_DIGITS = LCR_DQ_W / 2;
+  localparam integer DV_TOP = LCR_FILT_RND + LCR_DV_W;
   localparam integer NU_FRAC_W = LCR_NU_W - LCR_FREQ_W;
   localparam integer CLAMP_W = LCR_FREQ_W + 2;
 
@@ -75,9 +75,8 @@ module lcr_pll_loop (
     KCOMP_P_ACQ_RST, KCOMP_I_ACQ_RST, KCOMP_P_TRK_RST, KCOMP_I_TRK_RST
   };
 
-  localparam [LCR_FILT_RND-1:0] FILT_HALF = 1 << (LCR_FILT_RND - 1);
-  localparam signed [LCR_TP_W-1:0] PROP_HALF = 1 << (LCR_FILT_RND - 1);
-  localparam signed [LCR_TI_SH_W-1:0] INT_HALF = 1 << (LCR_FILT_RND - 1);
+  localparam [LCR_TP_W-1:0] ROUND_ONE = 1;
+  localparam [LCR_KEXP_W-1:0] ROUND_EXP = LCR_FILT_RND[LCR_KEXP_W-1:0];
   localparam signed [LCR_DV_W-1:0] DV_MAX = {1'b0, {(LCR_DV_W - 1) {1'b1}}};
   localparam signed [LCR_DV_W-1:0] DV_MIN = {1'b1, {(LCR_DV_W - 1) {1'b0}}};
 
@@ -242,31 +241,35 @@ module lcr_pll_loop (
   wire [LCR_KCOMP_W-1:0] pll_kcomp_i_pick =
       pll_trk_next ? pll_kcomp_i_trk_used : pll_kcomp_i_acq_used;
 
-  wire [LCR_KSHIFT_W-1:0] pll_kp_gain = {{LCR_KEXP_MAX{1'b0}}, pll_kp_mant_pick} << pll_kp_exp_pick;
-  wire [LCR_KSHIFT_W-1:0] pll_ki_gain = {{LCR_KEXP_MAX{1'b0}}, pll_ki_mant_pick} << pll_ki_exp_pick;
-
   // edge 7 registers
   reg signed [SUM_W-1:0] pll_err_sum_s7;
-  reg [LCR_KSHIFT_W-1:0] pll_kp_gain_s7;
-  reg [LCR_KSHIFT_W-1:0] pll_ki_gain_s7;
+  reg [LCR_KMANT_W-1:0] pll_kp_mant_s7;
+  reg [LCR_KEXP_W-1:0] pll_kp_exp_s7;
+  reg [LCR_KMANT_W-1:0] pll_ki_mant_s7;
+  reg [LCR_KEXP_W-1:0] pll_ki_exp_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pll_err_sum_s7 <= {SUM_W{1'b0}};
-      pll_kp_gain_s7 <= {LCR_KSHIFT_W{1'b0}};
-      pll_ki_gain_s7 <= {LCR_KSHIFT_W{1'b0}};
+      pll_kp_mant_s7 <= KP_ACQ_MANT_RST;
+      pll_kp_exp_s7  <= KP_ACQ_EXP_RST;
+      pll_ki_mant_s7 <= KI_ACQ_MANT_RST;
+      pll_ki_exp_s7  <= KI_ACQ_EXP_RST;
     end else begin
       pll_err_sum_s7 <= pll_err_total;
-      pll_kp_gain_s7 <= pll_kp_gain;
-      pll_ki_gain_s7 <= pll_ki_gain;
+      pll_kp_mant_s7 <= pll_kp_mant_pick;
+      pll_kp_exp_s7  <= pll_kp_exp_pick;
+      pll_ki_mant_s7 <= pll_ki_mant_pick;
+      pll_ki_exp_s7  <= pll_ki_exp_pick;
     end
   end
 
   // delay compensation
-  wire signed [LCR_TP_W-1:0] pll_prop_scale_s7;
-  wire signed [LCR_HS_SH_W-1:0] pll_int_scale_s7;
-  wire signed [PART_W-1:0] pll_dq_part_s7;
-  wire signed [LCR_DQ_W-1:0] pll_dq_last = pll_delta[LCR_PHASE_W-1:LCR_DQ_SHIFT];
+  wire signed [LCR_HS_W-1:0] pll_prop_scale_s7;
+  wire signed [LCR_HS_W-1:0] pll_int_scale_s7;
+  wire [PART_DIGITS-1:0] pll_part_one_s7;
+  wire [PART_DIGITS-1:0] pll_part_two_s7;
+  wire [PART_DIGITS-1:0] pll_part_flip_s7;
   reg signed [LCR_DV_W-1:0] pll_dv;
 
   lcr_pll_comp #(
@@ -278,50 +281,136 @@ module lcr_pll_loop (
       .pll_sens_total   (pll_sens_total),
       .pll_kcomp_prop   (pll_kcomp_p_pick),
       .pll_kcomp_int    (pll_kcomp_i_pick),
-      .pll_kp_exp       (pll_kp_exp_pick),
-      .pll_ki_exp       (pll_ki_exp_pick),
-      .pll_dq_last      (pll_dq_last),
+      .pll_dq_last      (pll_delta[LCR_PHASE_W-1:LCR_DQ_SHIFT]),
       .pll_dv_last      (pll_dv),
       .pll_prop_scale_s7(pll_prop_scale_s7),
       .pll_int_scale_s7 (pll_int_scale_s7),
-      .pll_dq_part_s7   (pll_dq_part_s7)
+      .pll_part_one_s7  (pll_part_one_s7),
+      .pll_part_two_s7  (pll_part_two_s7),
+      .pll_part_flip_s7 (pll_part_flip_s7)
   );
 
+  // newest step, as radix-4 digits of -dq
+  // The digits are formed from delta_next and kept beside delta, so the recoding sits at
+  // the end of the step and not between the delta register and the product.
+  wire [LCR_DQ_W:0] pll_dq_bits;
+  reg [DQ_DIGITS-1:0] pll_dq_one;
+  reg [DQ_DIGITS-1:0] pll_dq_two;
+  reg [DQ_DIGITS-1:0] pll_dq_flip;
+  integer step_digit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pll_dq_one  <= {DQ_DIGITS{1'b0}};
+      pll_dq_two  <= {DQ_DIGITS{1'b0}};
+      pll_dq_flip <= {DQ_DIGITS{1'b0}};
+    end else begin
+      for (step_digit = 0; step_digit < DQ_DIGITS; step_digit = step_digit + 1) begin
+        pll_dq_one[step_digit] <= pll_loop_run &&
+            (pll_dq_bits[2*step_digit+1] ^ pll_dq_bits[2*step_digit]);
+        pll_dq_two[step_digit] <= pll_loop_run && (pll_dq_bits[2*step_digit+2] ?
+            !pll_dq_bits[2*step_digit+1] && !pll_dq_bits[2*step_digit] :
+            pll_dq_bits[2*step_digit+1] && pll_dq_bits[2*step_digit]);
+        pll_dq_flip[step_digit] <= pll_loop_run && !pll_dq_bits[2*step_digit+2];
+      end
+    end
+  end
+
   // PI filter
-  // Both filter sums are formed already shifted by their exponents, TP 2^KP_E modulo 2^61
-  // and TI 2^KI_E whole, so one adder tree holds the products and the rounding. HP and HI
-  // multiply the older part of D and the newest step apart, which leaves a single product
-  // between the delta register and the sums.
-  wire signed [PROP_ERR_W-1:0] pll_prop_err = $signed({1'b0, pll_kp_gain_s7}) * pll_err_sum_s7;
-  wire signed [INT_ERR_W-1:0] pll_int_err = $signed({1'b0, pll_ki_gain_s7}) * pll_err_sum_s7;
+  // TP and TI are each one sum of the gain product, the rounding and the rows of HP or HI
+  // times -part and -dq, and the exponent shift follows. Only the rows of the newest step
+  // lie between the delta register and the sums.
+  wire signed [PROP_ERR_W-1:0] pll_prop_err = $signed({1'b0, pll_kp_mant_s7}) * pll_err_sum_s7;
+  wire signed [PROP_ERR_W-1:0] pll_int_err = $signed({1'b0, pll_ki_mant_s7}) * pll_err_sum_s7;
 
-  wire signed [LCR_TP_W-1:0] pll_prop_base = {pll_prop_err, {LCR_COMP_SHIFT{1'b0}}} + PROP_HALF;
-  wire signed [LCR_TI_SH_W-1:0] pll_int_base = {pll_int_err, {LCR_COMP_SHIFT{1'b0}}} + INT_HALF;
-  wire signed [NU_SUM_W-1:0] pll_nu_base = {
-    pll_int_err[NU_SUM_W-LCR_COMP_SHIFT-1:0], {LCR_COMP_SHIFT{1'b0}}
-  } + {pll_nu, FILT_HALF};
+  // Below an exponent of 29 the rounding bit goes in at 28 - e, ahead of the shift.
+  wire [LCR_KEXP_W-1:0] pll_prop_round_at = ROUND_EXP - 1'b1 - pll_kp_exp_s7;
+  wire [LCR_KEXP_W-1:0] pll_int_round_at = ROUND_EXP - 1'b1 - pll_ki_exp_s7;
+  wire [LCR_TP_W-1:0] pll_prop_round =
+      (pll_kp_exp_s7 < ROUND_EXP) ? ROUND_ONE << pll_prop_round_at : {LCR_TP_W{1'b0}};
+  wire [LCR_TP_W-1:0] pll_int_round =
+      (pll_ki_exp_s7 < ROUND_EXP) ? ROUND_ONE << pll_int_round_at : {LCR_TP_W{1'b0}};
 
-  // The low bits of the sums are rounded away, and nu joins the integrator sum, so the
-  // step needs no adder of its own.
+  wire signed [LCR_TP_W-1:0] pll_prop_once = {
+    {(LCR_TP_W - LCR_HS_W) {pll_prop_scale_s7[LCR_HS_W-1]}}, pll_prop_scale_s7
+  };
+  wire signed [LCR_TP_W-1:0] pll_int_once = {
+    {(LCR_TP_W - LCR_HS_W) {pll_int_scale_s7[LCR_HS_W-1]}}, pll_int_scale_s7
+  };
+  wire signed [LCR_TP_W-1:0] pll_prop_twice = pll_prop_once <<< 1;
+  wire signed [LCR_TP_W-1:0] pll_int_twice = pll_int_once <<< 1;
+
+  reg signed [LCR_TP_W-1:0] pll_part_flips;
+  reg signed [LCR_TP_W-1:0] pll_dq_flips;
+  reg signed [LCR_TP_W-1:0] pll_prop_row;
+  reg signed [LCR_TP_W-1:0] pll_int_row;
+  reg signed [LCR_TP_W-1:0] pll_prop_sum;
+  reg signed [LCR_TP_W-1:0] pll_int_sum;
+  integer digit;
+
+  always @(*) begin
+    pll_part_flips = {LCR_TP_W{1'b0}};
+    pll_dq_flips   = {LCR_TP_W{1'b0}};
+    for (digit = 0; digit < PART_DIGITS; digit = digit + 1) begin
+      pll_part_flips[2*digit] = pll_part_flip_s7[digit];
+    end
+    for (digit = 0; digit < DQ_DIGITS; digit = digit + 1) begin
+      pll_dq_flips[2*digit] = pll_dq_flip[digit];
+    end
+
+    pll_prop_sum = $signed({pll_prop_err, {LCR_COMP_SHIFT{1'b0}}}) + $signed(pll_prop_round) +
+        pll_part_flips + pll_dq_flips;
+    pll_int_sum = $signed({pll_int_err, {LCR_COMP_SHIFT{1'b0}}}) + $signed(pll_int_round) +
+        pll_part_flips + pll_dq_flips;
+
+    for (digit = 0; digit < PART_DIGITS; digit = digit + 1) begin
+      pll_prop_row = pll_part_one_s7[digit] ? pll_prop_once :
+          pll_part_two_s7[digit] ? pll_prop_twice : {LCR_TP_W{1'b0}};
+      pll_int_row = pll_part_one_s7[digit] ? pll_int_once :
+          pll_part_two_s7[digit] ? pll_int_twice : {LCR_TP_W{1'b0}};
+      pll_prop_row = pll_prop_row ^ $signed({LCR_TP_W{pll_part_flip_s7[digit]}});
+      pll_int_row = pll_int_row ^ $signed({LCR_TP_W{pll_part_flip_s7[digit]}});
+      pll_prop_sum = pll_prop_sum + (pll_prop_row <<< (2 * digit));
+      pll_int_sum = pll_int_sum + (pll_int_row <<< (2 * digit));
+    end
+
+    for (digit = 0; digit < DQ_DIGITS; digit = digit + 1) begin
+      pll_prop_row = pll_dq_one[digit] ? pll_prop_once :
+          pll_dq_two[digit] ? pll_prop_twice : {LCR_TP_W{1'b0}};
+      pll_int_row = pll_dq_one[digit] ? pll_int_once :
+          pll_dq_two[digit] ? pll_int_twice : {LCR_TP_W{1'b0}};
+      pll_prop_row = pll_prop_row ^ $signed({LCR_TP_W{pll_dq_flip[digit]}});
+      pll_int_row = pll_int_row ^ $signed({LCR_TP_W{pll_dq_flip[digit]}});
+      pll_prop_sum = pll_prop_sum + (pll_prop_row <<< (2 * digit));
+      pll_int_sum = pll_int_sum + (pll_int_row <<< (2 * digit));
+    end
+  end
+
+  // exponent shift
+  // TP 2^KP_E is kept modulo 2^61, because delta takes bits 29 to 60 of it.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [LCR_TP_W-1:0] pll_prop_sum =
-      pll_prop_base - pll_prop_scale_s7 * pll_dq_part_s7 - pll_prop_scale_s7 * pll_dq_last;
-  wire signed [LCR_TI_SH_W-1:0] pll_int_sum =
-      pll_int_base - pll_int_scale_s7 * pll_dq_part_s7 - pll_int_scale_s7 * pll_dq_last;
-  wire signed [NU_SUM_W-1:0] pll_nu_sum =
-      pll_nu_base - pll_int_scale_s7 * pll_dq_part_s7 - pll_int_scale_s7 * pll_dq_last;
+  wire [LCR_TP_W-1:0] pll_prop_shifted = pll_prop_sum <<< pll_kp_exp_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [LCR_TI_SH_W-1:0] pll_int_wide = {
+    {(LCR_TI_SH_W - LCR_TP_W) {pll_int_sum[LCR_TP_W-1]}}, pll_int_sum
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [LCR_TI_SH_W-1:0] pll_int_shifted = pll_int_wide <<< pll_ki_exp_s7;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [LCR_PHASE_W-1:0] pll_delta_next = pll_prop_sum[LCR_TP_W-1:LCR_FILT_RND];
+  wire [LCR_PHASE_W-1:0] pll_delta_next = pll_prop_shifted[LCR_TP_W-1:LCR_FILT_RND];
+  assign pll_dq_bits = {pll_delta_next[LCR_PHASE_W-1:LCR_DQ_SHIFT], 1'b0};
 
   // dv saturates when TI 2^KI_E + 2^28 leaves the range of 48 bits at 2^29.
-  wire pll_int_sign = pll_int_sum[LCR_TI_SH_W-1];
-  wire [LCR_TI_SH_W-NU_SUM_W-1:0] pll_int_high = pll_int_sum[LCR_TI_SH_W-2:NU_SUM_W-1];
+  wire pll_int_sign = pll_int_shifted[LCR_TI_SH_W-1];
+  wire [LCR_TI_SH_W-DV_TOP-1:0] pll_int_high = pll_int_shifted[LCR_TI_SH_W-2:DV_TOP-1];
   wire pll_dv_over = !pll_int_sign && (|pll_int_high);
   wire pll_dv_under = pll_int_sign && !(&pll_int_high);
+  wire [LCR_DV_W-1:0] pll_dv_wrap = pll_int_shifted[DV_TOP-1:LCR_FILT_RND];
 
   wire [LCR_NU_W-1:0] pll_nu_max = pll_nu + DV_MAX;
   wire [LCR_NU_W-1:0] pll_nu_min = pll_nu + DV_MIN;
+  wire [LCR_NU_W-1:0] pll_nu_plain = pll_nu + pll_dv_wrap;
 
   reg signed [LCR_DV_W-1:0] pll_dv_next;
   reg [LCR_NU_W-1:0] pll_nu_next;
@@ -334,8 +423,8 @@ module lcr_pll_loop (
       pll_dv_next = DV_MIN;
       pll_nu_next = pll_nu_min;
     end else begin
-      pll_dv_next = pll_int_sum[NU_SUM_W-1:LCR_FILT_RND];
-      pll_nu_next = pll_nu_sum[NU_SUM_W-1:LCR_FILT_RND];
+      pll_dv_next = pll_dv_wrap;
+      pll_nu_next = pll_nu_plain;
     end
   end
 
