@@ -70,6 +70,8 @@ module lcr_agc #(
   localparam integer REF_SUM_W = REF_W + 1;
   localparam integer FADE_FIELD_W = 8;
   localparam integer EXIT_W = 16;
+  localparam integer RST_AGC_TARGET_INT = lcr_rst_agc_target(LANES);
+  localparam [LCR_LOG_W-1:0] RST_AGC_TARGET = RST_AGC_TARGET_INT[LCR_LOG_W-1:0];
 
   localparam signed [PROD_W-1:0] PROD_ONE = 1;
   localparam signed [LCR_SMP_W-1:0] SMP_MAX = {1'b0, {(LCR_SMP_W - 1) {1'b1}}};
@@ -205,7 +207,7 @@ module lcr_agc #(
   // update is the only user and block B must be the first to see them.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      target_active      <= LCR_RST_AGC_TARGET[LCR_LOG_W-1:0];
+      target_active      <= RST_AGC_TARGET;
       mu_acq_active      <= LCR_RST_AGC_LOOP[LCR_AGC_MU_ACQ_LSB+:MU_W];
       mu_trk_active      <= LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:MU_W];
       tol_active         <= LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:TOL_W];

@@ -6,7 +6,9 @@
 // completes the access, and a Doppler push that would overflow the queue is refused at
 // that edge with PSLVERR.
 
-module lcr_csr (
+module lcr_csr #(
+    parameter LANES = 32
+) (
     input clk,
     input rst_n,
 
@@ -325,7 +327,9 @@ module lcr_csr (
   assign irq = |(csr_int_status & csr_int_enable);
 
   // shadow registers
-  lcr_csr_shadow u_shadow (
+  lcr_csr_shadow #(
+      .LANES(LANES)
+  ) u_shadow (
       .clk              (clk),
       .rst_n            (rst_n),
       .csr_write_done   (csr_write_done),

@@ -1,6 +1,8 @@
 // Shadow register bank of lcr_csr, written by APB and read back through the CSR mux
 
-module lcr_csr_shadow (
+module lcr_csr_shadow #(
+    parameter LANES = 32
+) (
     input clk,
     input rst_n,
 
@@ -59,6 +61,8 @@ module lcr_csr_shadow (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer WORD_W = LCR_APB_ADDR_W - 2;
+  localparam integer RST_AGC_TARGET_INT = lcr_rst_agc_target(LANES);
+  localparam [LCR_LOG_W-1:0] RST_AGC_TARGET = RST_AGC_TARGET_INT[LCR_LOG_W-1:0];
 
   localparam [WORD_W-1:0] WORD_LOOP_CFG = LCR_REG_LOOP_CFG[LCR_APB_ADDR_W-1:2];
   localparam [WORD_W-1:0] WORD_KP_ACQ = LCR_REG_KP_ACQ[LCR_APB_ADDR_W-1:2];
@@ -133,7 +137,7 @@ module lcr_csr_shadow (
   // AGC, lock detector and decisions
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_agc_target   <= LCR_RST_AGC_TARGET[LCR_LOG_W-1:0];
+      csr_agc_target   <= RST_AGC_TARGET;
       csr_agc_mu_acq   <= LCR_RST_AGC_LOOP[LCR_AGC_MU_ACQ_LSB+:4];
       csr_agc_mu_trk   <= LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:4];
       csr_agc_tol      <= LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:8];

@@ -391,7 +391,9 @@ module lcr_top #(
       .dec_overflow   (dec_overflow)
   );
 
-  lcr_csr u_csr (
+  lcr_csr #(
+      .LANES(LANES)
+  ) u_csr (
       .clk              (clk),
       .rst_n            (core_rst_n),
       .psel             (psel),

@@ -138,10 +138,15 @@ localparam [31:0] LCR_RST_COMP = 32'h0000_0099;    // 153: tanh at 10 dB, 64 pi 
 localparam [31:0] LCR_RST_GEAR_DWELL = 32'h0000_0400;
 localparam [31:0] LCR_RST_ACQ_TIMEOUT = 32'h0000_0000;
 localparam [31:0] LCR_RST_UNLOCK_N = 32'h0000_0100;
-localparam [31:0] LCR_RST_AGC_TARGET = 32'h0000_0440;  // 17.0: 32 lanes at unit power
 localparam [31:0] LCR_RST_AGC_LOOP = 32'h0040_3062;    // settle 64, tol 48, mu 6 and 2
 localparam [31:0] LCR_RST_LOCK_CFG = 32'h0040_8068;    // off 0.25, on 0.5, slip 6, lock 8
 localparam [31:0] LCR_RST_DECIDE_CFG = 32'h0000_0080;  // scale 128, threshold 0
+
+// AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N), which is 0x440 for 32 lanes
+function integer lcr_rst_agc_target;
+  input integer lanes;
+  lcr_rst_agc_target = 64 * (12 + $clog2(lanes));
+endfunction
 
 // FADE_CFG, FADE_EXIT, HOLD_CFG
 localparam integer LCR_FADE_DEPTH_LSB = 0;       // 8 bits
