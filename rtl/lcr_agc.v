@@ -98,33 +98,46 @@ module lcr_agc #(
   endfunction
 
   // active copies of the shadow fields
-  reg         [           LCR_LOG_W-1:0] target_active;
-  reg         [                MU_W-1:0] mu_acq_active;
-  reg         [                MU_W-1:0] mu_trk_active;
-  reg         [               TOL_W-1:0] tol_active;
-  reg         [            SETTLE_W-1:0] settle_n_active;
-  reg         [        FADE_FIELD_W-1:0] fade_depth_active;
-  reg         [        FADE_FIELD_W-1:0] fade_hyst_active;
-  reg         [                MU_W-1:0] fade_avg_sh_active;
-  reg         [                MU_W-1:0] fade_ref_sh_active;
-  reg         [              EXIT_W-1:0] fade_exit_n_active;
+  localparam integer LOOP_W = 2 * MU_W + TOL_W + SETTLE_W;
+  localparam integer FADE_CFG_W = 2 * FADE_FIELD_W + 2 * MU_W;
+
+  wire [LCR_LOG_W-1:0] target_active;
+  wire [LOOP_W-1:0] loop_active;
+  // Only SETTLE_N is read in the marker's own clock.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LOOP_W-1:0] loop_used;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FADE_CFG_W-1:0] fade_cfg_active;
+  wire [EXIT_W-1:0] fade_exit_n_active;
+
+  wire [MU_W-1:0] mu_acq_active = loop_active[0+:MU_W];
+  wire [MU_W-1:0] mu_trk_active = loop_active[MU_W+:MU_W];
+  wire [TOL_W-1:0] tol_active = loop_active[2*MU_W+:TOL_W];
+  // The settled checker reads the active SETTLE_N.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SETTLE_W-1:0] settle_n_active = loop_active[2*MU_W+TOL_W+:SETTLE_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FADE_FIELD_W-1:0] fade_depth_active = fade_cfg_active[0+:FADE_FIELD_W];
+  wire [FADE_FIELD_W-1:0] fade_hyst_active = fade_cfg_active[FADE_FIELD_W+:FADE_FIELD_W];
+  wire [MU_W-1:0] fade_avg_sh_active = fade_cfg_active[2*FADE_FIELD_W+:MU_W];
+  wire [MU_W-1:0] fade_ref_sh_active = fade_cfg_active[2*FADE_FIELD_W+MU_W+:MU_W];
 
   // edge 2 sideband
-  reg                                    valid_s2;
-  reg                                    first_s2;
-  reg                                    gap_s2;
-  reg                                    commit_s2;
-  reg         [           LCR_BLK_W-1:0] blk_s2;
-  reg         [             SHIFT_W-1:0] gain_shift_s2;
+  reg valid_s2;
+  reg first_s2;
+  reg gap_s2;
+  reg commit_s2;
+  reg [LCR_BLK_W-1:0] blk_s2;
+  reg [SHIFT_W-1:0] gain_shift_s2;
 
   // edge 3 and 4 state
-  reg         [               POW_W-1:0] power_s3;
-  reg         [            SETTLE_W-1:0] settle_count;
+  reg [POW_W-1:0] power_s3;
+  reg [SETTLE_W-1:0] settle_count;
 
-  wire        [     LCR_GAIN_MANT_W-1:0] gain_mant;
-  wire signed [       LCR_GAIN_MANT_W:0] gain_mant_signed = $signed({1'b0, gain_mant});
-  wire        [    LANES*LANE_POW_W-1:0] lane_power_s2;
-  wire        [LANES*LCR_LANE_SMP_W-1:0] scaled_data;
+  wire [LCR_GAIN_MANT_W-1:0] gain_mant;
+  wire signed [LCR_GAIN_MANT_W:0] gain_mant_signed = $signed({1'b0, gain_mant});
+  wire [LANES*LANE_POW_W-1:0] lane_power_s2;
+  wire [LANES*LCR_LANE_SMP_W-1:0] scaled_data;
 
   // gain mantissa, one lookup for all lanes
   lcr_gain_rom u_gain_rom (
@@ -205,31 +218,67 @@ module lcr_agc #(
 
   // Shadow fields load as the marker enters the edge-3 register, because the edge-4
   // update is the only user and block B must be the first to see them.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      target_active      <= RST_AGC_TARGET;
-      mu_acq_active      <= LCR_RST_AGC_LOOP[LCR_AGC_MU_ACQ_LSB+:MU_W];
-      mu_trk_active      <= LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:MU_W];
-      tol_active         <= LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:TOL_W];
-      settle_n_active    <= LCR_RST_AGC_LOOP[LCR_AGC_SETTLE_LSB+:SETTLE_W];
-      fade_depth_active  <= LCR_RST_FADE_CFG[LCR_FADE_DEPTH_LSB+:FADE_FIELD_W];
-      fade_hyst_active   <= LCR_RST_FADE_CFG[LCR_FADE_HYST_LSB+:FADE_FIELD_W];
-      fade_avg_sh_active <= LCR_RST_FADE_CFG[LCR_FADE_AVG_SH_LSB+:MU_W];
-      fade_ref_sh_active <= LCR_RST_FADE_CFG[LCR_FADE_REF_SH_LSB+:MU_W];
-      fade_exit_n_active <= LCR_RST_FADE_EXIT[LCR_FADE_EXIT_N_LSB+:EXIT_W];
-    end else if (commit_s2) begin
-      target_active      <= csr_agc_target;
-      mu_acq_active      <= csr_agc_mu_acq;
-      mu_trk_active      <= csr_agc_mu_trk;
-      tol_active         <= csr_agc_tol;
-      settle_n_active    <= csr_agc_settle_n;
-      fade_depth_active  <= csr_fade_depth;
-      fade_hyst_active   <= csr_fade_hyst;
-      fade_avg_sh_active <= csr_fade_avg_sh;
-      fade_ref_sh_active <= csr_fade_ref_sh;
-      fade_exit_n_active <= csr_fade_exit_n;
-    end
-  end
+  // Most groups are read only after the marker has passed, so their used outputs stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  lcr_commit_reg #(
+      .WIDTH      (LCR_LOG_W),
+      .RESET_VALUE(RST_AGC_TARGET)
+  ) u_target_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(commit_s2),
+      .shadow(csr_agc_target),
+      .active(target_active),
+      .used  ()
+  );
+
+  lcr_commit_reg #(
+      .WIDTH(LOOP_W),
+      .RESET_VALUE({
+        LCR_RST_AGC_LOOP[LCR_AGC_SETTLE_LSB+:SETTLE_W],
+        LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:TOL_W],
+        LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:MU_W],
+        LCR_RST_AGC_LOOP[LCR_AGC_MU_ACQ_LSB+:MU_W]
+      })
+  ) u_loop_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(commit_s2),
+      .shadow({csr_agc_settle_n, csr_agc_tol, csr_agc_mu_trk, csr_agc_mu_acq}),
+      .active(loop_active),
+      .used  (loop_used)
+  );
+
+  lcr_commit_reg #(
+      .WIDTH(FADE_CFG_W),
+      .RESET_VALUE({
+        LCR_RST_FADE_CFG[LCR_FADE_REF_SH_LSB+:MU_W],
+        LCR_RST_FADE_CFG[LCR_FADE_AVG_SH_LSB+:MU_W],
+        LCR_RST_FADE_CFG[LCR_FADE_HYST_LSB+:FADE_FIELD_W],
+        LCR_RST_FADE_CFG[LCR_FADE_DEPTH_LSB+:FADE_FIELD_W]
+      })
+  ) u_fade_cfg_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(commit_s2),
+      .shadow({csr_fade_ref_sh, csr_fade_avg_sh, csr_fade_hyst, csr_fade_depth}),
+      .active(fade_cfg_active),
+      .used  ()
+  );
+
+  lcr_commit_reg #(
+      .WIDTH      (EXIT_W),
+      .RESET_VALUE(LCR_RST_FADE_EXIT[LCR_FADE_EXIT_N_LSB+:EXIT_W])
+  ) u_fade_exit_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(commit_s2),
+      .shadow(csr_fade_exit_n),
+      .active(fade_exit_n_active),
+      .used  ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // log2 normalizer
   reg     [POW_W-1:0] norm_power;
@@ -290,7 +339,7 @@ module lcr_agc #(
   // settled detector
   wire signed [ERR_W-1:0] tol_signed = $signed({{(ERR_W - TOL_W) {1'b0}}, tol_active});
   wire in_tolerance = (agc_error <= tol_signed) && (agc_error >= -tol_signed);
-  wire [SETTLE_W-1:0] settle_n_next = commit_s2 ? csr_agc_settle_n : settle_n_active;
+  wire [SETTLE_W-1:0] settle_n_next = loop_used[2*MU_W+TOL_W+:SETTLE_W];
   reg [SETTLE_W-1:0] settle_count_next;
   wire settled_next = (settle_count_next >= settle_n_next);
 
