@@ -41,11 +41,22 @@ module lcr_ingress #(
   wire pps_rise = pps_sync & ~pps_last;
 
   // block counter
+  // The upper half takes its carry from a register set one clock ahead, when the lower
+  // half is one short of all ones, so no carry runs through all 48 bits in one clock.
+  localparam integer LOW_W = LCR_BLK_W / 2;
+  localparam [LOW_W-1:0] LOW_LAST = {LOW_W{1'b1}};
+
+  wire [LOW_W-1:0] blkcnt_low = ing_blkcnt[LOW_W-1:0];
+  wire [LCR_BLK_W-LOW_W-1:0] blkcnt_high = ing_blkcnt[LCR_BLK_W-1:LOW_W];
+  reg blkcnt_carry;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_blkcnt <= {LCR_BLK_W{1'b0}};
+      ing_blkcnt   <= {LCR_BLK_W{1'b0}};
+      blkcnt_carry <= 1'b0;
     end else begin
-      ing_blkcnt <= ing_blkcnt + 1'b1;
+      ing_blkcnt   <= {blkcnt_high + blkcnt_carry, blkcnt_low + 1'b1};
+      blkcnt_carry <= blkcnt_low == LOW_LAST - 1'b1;
     end
   end
 
