@@ -143,7 +143,6 @@ module lcr_csr #(
   localparam integer CSR_CNT_LOCK_LOSS = 4;
   localparam integer CSR_CNT_FADE = 5;
   localparam integer CSR_CNT_LATE = 6;
-  localparam [CSR_CNT_W-1:0] CSR_CNT_MAX = {CSR_CNT_W{1'b1}};
 
   reg csr_commit_busy;
   reg [CSR_COMMIT_CNT_W-1:0] csr_commit_count;
@@ -162,31 +161,29 @@ module lcr_csr #(
   // address decode
   wire [CSR_WORD_W-1:0] csr_word = paddr[LCR_APB_ADDR_W-1:2];
 
-  wire csr_sel_ctrl = csr_word == LCR_REG_CTRL[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_cmd = csr_word == LCR_REG_CMD[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_int_status = csr_word == LCR_REG_INT_STATUS[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_int_enable = csr_word == LCR_REG_INT_ENABLE[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_dq_start_lo = csr_word == LCR_REG_DQ_START_LO[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_dq_start_hi = csr_word == LCR_REG_DQ_START_HI[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_dq_freq = csr_word == LCR_REG_DQ_FREQ[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_dq_rate = csr_word == LCR_REG_DQ_RATE[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_blk_lo = csr_word == LCR_REG_BLK_LO[LCR_APB_ADDR_W-1:2];
-  wire csr_sel_pps_lo = csr_word == LCR_REG_PPS_LO[LCR_APB_ADDR_W-1:2];
-
-  wire csr_sel_shadow = (csr_word >= LCR_REG_LOOP_CFG[LCR_APB_ADDR_W-1:2]) &&
-      (csr_word <= LCR_REG_FREQ_CLAMP[LCR_APB_ADDR_W-1:2]);
-
-  // The read mux decodes an address register loaded at every edge, which takes the input
-  // delay of paddr off the path to prdata. APB holds paddr from the setup phase on, so the
-  // register holds the address of every access phase. It has no reset so that it also
-  // loads in the last reset cycle, where a setup phase may fall.
+  // Every access phase decodes an address register loaded at every edge, which takes the
+  // input delay of paddr off the paths to prdata, pready and the registers. APB holds
+  // paddr from the setup phase on, so the register holds the address of every access
+  // phase. It has no reset so that it also loads in the last reset cycle, where a setup
+  // phase may fall.
   reg [CSR_WORD_W-1:0] csr_read_addr;
 
   always @(posedge clk) begin
     csr_read_addr <= csr_word;
   end
 
-  wire csr_read_shadow = (csr_read_addr >= LCR_REG_LOOP_CFG[LCR_APB_ADDR_W-1:2]) &&
+  wire csr_sel_ctrl = csr_read_addr == LCR_REG_CTRL[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_cmd = csr_read_addr == LCR_REG_CMD[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_int_status = csr_read_addr == LCR_REG_INT_STATUS[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_int_enable = csr_read_addr == LCR_REG_INT_ENABLE[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_dq_start_lo = csr_read_addr == LCR_REG_DQ_START_LO[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_dq_start_hi = csr_read_addr == LCR_REG_DQ_START_HI[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_dq_freq = csr_read_addr == LCR_REG_DQ_FREQ[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_dq_rate = csr_read_addr == LCR_REG_DQ_RATE[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_blk_lo = csr_read_addr == LCR_REG_BLK_LO[LCR_APB_ADDR_W-1:2];
+  wire csr_sel_pps_lo = csr_read_addr == LCR_REG_PPS_LO[LCR_APB_ADDR_W-1:2];
+
+  wire csr_sel_shadow = (csr_read_addr >= LCR_REG_LOOP_CFG[LCR_APB_ADDR_W-1:2]) &&
       (csr_read_addr <= LCR_REG_FREQ_CLAMP[LCR_APB_ADDR_W-1:2]);
 
   // APB handshake
@@ -219,7 +216,11 @@ module lcr_csr #(
   // A push to a full queue cancels the whole CMD write, unless a flush in the same write
   // empties the queue first. An APB access takes two clocks, so dop_full already counts
   // the push of the previous write.
-  wire csr_cmd_write = csr_write_done && csr_sel_cmd;
+  // A CMD write completes when the access phase finds csr_cmd_open set, which is the
+  // address, idle commit and live terms taken one clock ahead. Only the APB strobes are
+  // then left before the command pulses and the fan-out of the counter clear.
+  reg csr_cmd_open;
+  wire csr_cmd_write = csr_access && pwrite && csr_cmd_open;
   wire csr_push_refused = csr_cmd_write && csr_write_bits[LCR_CMD_DQ_PUSH] &&
       !csr_write_bits[LCR_CMD_DQ_FLUSH] && dop_full;
   wire csr_cmd_accept = csr_cmd_write && !csr_push_refused;
@@ -260,6 +261,16 @@ module lcr_csr #(
   end
 
   // commit in flight
+  wire csr_commit_busy_next = csr_commit_start || (csr_commit_busy && !csr_commit_done);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_cmd_open <= 1'b0;
+    end else begin
+      csr_cmd_open <= (csr_word == LCR_REG_CMD[LCR_APB_ADDR_W-1:2]) && !csr_commit_busy_next;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_commit_busy  <= 1'b0;
@@ -333,7 +344,7 @@ module lcr_csr #(
       .clk              (clk),
       .rst_n            (rst_n),
       .csr_write_done   (csr_write_done),
-      .csr_word         (csr_word),
+      .csr_word         (csr_read_addr),
       .csr_write_value  (csr_write_value),
       .csr_read_addr    (csr_read_addr),
       .csr_shadow_word  (csr_shadow_word),
@@ -390,22 +401,44 @@ module lcr_csr #(
   assign csr_cnt_event[CSR_CNT_FADE]      = agc_fade_start;
   assign csr_cnt_event[CSR_CNT_LATE]      = dop_late;
 
-  integer cnt_index;
+  // Each counter adds in two halves. The upper half takes its carry from a register
+  // that marks the lower half all ones, so no carry runs through all 32 bits, and the
+  // clear has no carry chain to wait for.
+  localparam integer CSR_CNT_LOW_W = CSR_CNT_W / 2;
+  localparam integer CSR_CNT_HIGH_W = CSR_CNT_W - CSR_CNT_LOW_W;
+  localparam [CSR_CNT_LOW_W-1:0] CSR_CNT_LOW_FULL = {CSR_CNT_LOW_W{1'b1}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_cnt <= {CSR_CNT_NUM * CSR_CNT_W{1'b0}};
-    end else begin
-      for (cnt_index = 0; cnt_index < CSR_CNT_NUM; cnt_index = cnt_index + 1) begin
-        if (csr_cnt_clear) begin
+  reg [CSR_CNT_NUM-1:0] csr_cnt_low_full;
+
+  genvar cnt_index;
+  generate
+    for (cnt_index = 0; cnt_index < CSR_CNT_NUM; cnt_index = cnt_index + 1) begin : g_cnt
+      wire [CSR_CNT_LOW_W-1:0] count_low = csr_cnt[cnt_index*CSR_CNT_W+:CSR_CNT_LOW_W];
+      wire [CSR_CNT_HIGH_W-1:0] count_high =
+          csr_cnt[cnt_index*CSR_CNT_W+CSR_CNT_LOW_W+:CSR_CNT_HIGH_W];
+      wire low_full = csr_cnt_low_full[cnt_index];
+      wire at_max = low_full && (&count_high);
+      wire step = csr_cnt_event[cnt_index] && !at_max;
+      wire low_full_next = step ? (count_low == CSR_CNT_LOW_FULL - 1'b1) :
+          (count_low == CSR_CNT_LOW_FULL);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
           csr_cnt[cnt_index*CSR_CNT_W+:CSR_CNT_W] <= {CSR_CNT_W{1'b0}};
-        end else if (csr_cnt_event[cnt_index] &&
-                     (csr_cnt[cnt_index*CSR_CNT_W+:CSR_CNT_W] != CSR_CNT_MAX)) begin
-          csr_cnt[cnt_index*CSR_CNT_W+:CSR_CNT_W] <= csr_cnt[cnt_index*CSR_CNT_W+:CSR_CNT_W] + 1'b1;
+          csr_cnt_low_full[cnt_index] <= 1'b0;
+        end else if (csr_cnt_clear) begin
+          csr_cnt[cnt_index*CSR_CNT_W+:CSR_CNT_W] <= {CSR_CNT_W{1'b0}};
+          csr_cnt_low_full[cnt_index] <= 1'b0;
+        end else begin
+          csr_cnt[cnt_index*CSR_CNT_W+:CSR_CNT_W] <= {
+            count_high + {{(CSR_CNT_HIGH_W - 1) {1'b0}}, step && low_full},
+            count_low + {{(CSR_CNT_LOW_W - 1) {1'b0}}, step}
+          };
+          csr_cnt_low_full[cnt_index] <= low_full_next;
         end
       end
     end
-  end
+  endgenerate
 
   // upper-half snapshots, loaded by the low-half read
   always @(posedge clk or negedge rst_n) begin
@@ -439,77 +472,141 @@ module lcr_csr #(
     csr_status_word[LCR_STATUS_DQ_ERROR] = csr_dq_error;
   end
 
-  // read mux and access type
+  // Read select and access type, decoded from paddr and loaded with csr_read_addr, so the
+  // read mux is a single AND-OR level behind registers.
+  localparam integer RD_ID = 0;
+  localparam integer RD_CTRL = 1;
+  localparam integer RD_STATUS = 2;
+  localparam integer RD_INT_STATUS = 3;
+  localparam integer RD_INT_ENABLE = 4;
+  localparam integer RD_DQ_START_LO = 5;
+  localparam integer RD_DQ_START_HI = 6;
+  localparam integer RD_DQ_FREQ = 7;
+  localparam integer RD_DQ_RATE = 8;
+  localparam integer RD_CNT = 9;
+  localparam integer RD_BLK_LO = RD_CNT + CSR_CNT_NUM;
+  localparam integer RD_BLK_HI = RD_BLK_LO + 1;
+  localparam integer RD_PPS_LO = RD_BLK_LO + 2;
+  localparam integer RD_PPS_HI = RD_BLK_LO + 3;
+  localparam integer RD_OBS_FREQ = RD_BLK_LO + 4;
+  localparam integer RD_OBS_NU = RD_BLK_LO + 5;
+  localparam integer RD_OBS_FFLL = RD_BLK_LO + 6;
+  localparam integer RD_OBS_FEPH = RD_BLK_LO + 7;
+  localparam integer RD_OBS_GAIN = RD_BLK_LO + 8;
+  localparam integer RD_OBS_PHASE = RD_BLK_LO + 9;
+  localparam integer RD_SHADOW = RD_BLK_LO + 10;
+  localparam integer RD_W = RD_SHADOW + 1;
+
+  reg [RD_W-1:0] read_sel_next;
+  reg mapped_next;
+  reg read_only_next;
+  wire word_shadow = (csr_word >= LCR_REG_LOOP_CFG[LCR_APB_ADDR_W-1:2]) &&
+      (csr_word <= LCR_REG_FREQ_CLAMP[LCR_APB_ADDR_W-1:2]);
+
   always @(*) begin
-    csr_read_word = 32'd0;
-    csr_mapped    = 1'b1;
-    csr_read_only = 1'b1;
-    case (csr_read_addr)
-      LCR_REG_ID[LCR_APB_ADDR_W-1:2]: csr_read_word = LCR_ID_VALUE;
+    read_sel_next  = {RD_W{1'b0}};
+    mapped_next    = 1'b1;
+    read_only_next = 1'b1;
+    case (csr_word)
+      LCR_REG_ID[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_ID] = 1'b1;
       LCR_REG_CTRL[LCR_APB_ADDR_W-1:2]: begin
-        csr_read_word[LCR_CTRL_ENABLE] = csr_enable;
-        csr_read_only = 1'b0;
+        read_sel_next[RD_CTRL] = 1'b1;
+        read_only_next = 1'b0;
       end
-      LCR_REG_CMD[LCR_APB_ADDR_W-1:2]: csr_read_only = 1'b0;
-      LCR_REG_STATUS[LCR_APB_ADDR_W-1:2]: csr_read_word = csr_status_word;
+      LCR_REG_CMD[LCR_APB_ADDR_W-1:2]: read_only_next = 1'b0;
+      LCR_REG_STATUS[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_STATUS] = 1'b1;
       LCR_REG_INT_STATUS[LCR_APB_ADDR_W-1:2]: begin
-        csr_read_word[LCR_INT_W-1:0] = csr_int_status;
-        csr_read_only = 1'b0;
+        read_sel_next[RD_INT_STATUS] = 1'b1;
+        read_only_next = 1'b0;
       end
       LCR_REG_INT_ENABLE[LCR_APB_ADDR_W-1:2]: begin
-        csr_read_word[LCR_INT_W-1:0] = csr_int_enable;
-        csr_read_only = 1'b0;
+        read_sel_next[RD_INT_ENABLE] = 1'b1;
+        read_only_next = 1'b0;
       end
       LCR_REG_DQ_START_LO[LCR_APB_ADDR_W-1:2]: begin
-        csr_read_word = csr_dq_start[31:0];
-        csr_read_only = 1'b0;
+        read_sel_next[RD_DQ_START_LO] = 1'b1;
+        read_only_next = 1'b0;
       end
       LCR_REG_DQ_START_HI[LCR_APB_ADDR_W-1:2]: begin
-        csr_read_word[CSR_HI_W-1:0] = csr_dq_start[LCR_BLK_W-1:32];
-        csr_read_only = 1'b0;
+        read_sel_next[RD_DQ_START_HI] = 1'b1;
+        read_only_next = 1'b0;
       end
       LCR_REG_DQ_FREQ[LCR_APB_ADDR_W-1:2]: begin
-        csr_read_word = csr_dq_freq;
-        csr_read_only = 1'b0;
+        read_sel_next[RD_DQ_FREQ] = 1'b1;
+        read_only_next = 1'b0;
       end
       LCR_REG_DQ_RATE[LCR_APB_ADDR_W-1:2]: begin
-        csr_read_word = csr_dq_rate;
-        csr_read_only = 1'b0;
+        read_sel_next[RD_DQ_RATE] = 1'b1;
+        read_only_next = 1'b0;
       end
-      LCR_REG_CNT_MISSING[LCR_APB_ADDR_W-1:2]:
-      csr_read_word = csr_cnt[CSR_CNT_MISSING*CSR_CNT_W+:CSR_CNT_W];
-      LCR_REG_CNT_DROPPED[LCR_APB_ADDR_W-1:2]:
-      csr_read_word = csr_cnt[CSR_CNT_DROPPED*CSR_CNT_W+:CSR_CNT_W];
-      LCR_REG_CNT_SLIP_POS[LCR_APB_ADDR_W-1:2]:
-      csr_read_word = csr_cnt[CSR_CNT_SLIP_POS*CSR_CNT_W+:CSR_CNT_W];
-      LCR_REG_CNT_SLIP_NEG[LCR_APB_ADDR_W-1:2]:
-      csr_read_word = csr_cnt[CSR_CNT_SLIP_NEG*CSR_CNT_W+:CSR_CNT_W];
-      LCR_REG_CNT_LOCK_LOSS[LCR_APB_ADDR_W-1:2]:
-      csr_read_word = csr_cnt[CSR_CNT_LOCK_LOSS*CSR_CNT_W+:CSR_CNT_W];
-      LCR_REG_CNT_FADE[LCR_APB_ADDR_W-1:2]:
-      csr_read_word = csr_cnt[CSR_CNT_FADE*CSR_CNT_W+:CSR_CNT_W];
-      LCR_REG_CNT_LATE[LCR_APB_ADDR_W-1:2]:
-      csr_read_word = csr_cnt[CSR_CNT_LATE*CSR_CNT_W+:CSR_CNT_W];
-      LCR_REG_BLK_LO[LCR_APB_ADDR_W-1:2]: csr_read_word = ing_blkcnt[31:0];
-      LCR_REG_BLK_HI[LCR_APB_ADDR_W-1:2]: csr_read_word[CSR_HI_W-1:0] = csr_blk_hi;
-      LCR_REG_PPS_LO[LCR_APB_ADDR_W-1:2]: csr_read_word = ing_pps_capture[31:0];
-      LCR_REG_PPS_HI[LCR_APB_ADDR_W-1:2]: csr_read_word[CSR_HI_W-1:0] = csr_pps_hi;
-      LCR_REG_OBS_FREQ[LCR_APB_ADDR_W-1:2]: csr_read_word = nco_freq;
-      LCR_REG_OBS_NU[LCR_APB_ADDR_W-1:2]: csr_read_word = pll_nu[LCR_NU_W-1:LCR_NU_W-32];
-      LCR_REG_OBS_FFLL[LCR_APB_ADDR_W-1:2]: csr_read_word = fll_f_fll;
-      LCR_REG_OBS_FEPH[LCR_APB_ADDR_W-1:2]: csr_read_word = dop_f_eph;
-      LCR_REG_OBS_GAIN[LCR_APB_ADDR_W-1:2]: csr_read_word[LCR_GAIN_W-1:0] = agc_gain;
-      LCR_REG_OBS_PHASE[LCR_APB_ADDR_W-1:2]: csr_read_word = nco_phase;
+      LCR_REG_CNT_MISSING[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_CNT+CSR_CNT_MISSING] = 1'b1;
+      LCR_REG_CNT_DROPPED[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_CNT+CSR_CNT_DROPPED] = 1'b1;
+      LCR_REG_CNT_SLIP_POS[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_CNT+CSR_CNT_SLIP_POS] = 1'b1;
+      LCR_REG_CNT_SLIP_NEG[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_CNT+CSR_CNT_SLIP_NEG] = 1'b1;
+      LCR_REG_CNT_LOCK_LOSS[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_CNT+CSR_CNT_LOCK_LOSS] = 1'b1;
+      LCR_REG_CNT_FADE[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_CNT+CSR_CNT_FADE] = 1'b1;
+      LCR_REG_CNT_LATE[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_CNT+CSR_CNT_LATE] = 1'b1;
+      LCR_REG_BLK_LO[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_BLK_LO] = 1'b1;
+      LCR_REG_BLK_HI[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_BLK_HI] = 1'b1;
+      LCR_REG_PPS_LO[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_PPS_LO] = 1'b1;
+      LCR_REG_PPS_HI[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_PPS_HI] = 1'b1;
+      LCR_REG_OBS_FREQ[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_OBS_FREQ] = 1'b1;
+      LCR_REG_OBS_NU[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_OBS_NU] = 1'b1;
+      LCR_REG_OBS_FFLL[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_OBS_FFLL] = 1'b1;
+      LCR_REG_OBS_FEPH[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_OBS_FEPH] = 1'b1;
+      LCR_REG_OBS_GAIN[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_OBS_GAIN] = 1'b1;
+      LCR_REG_OBS_PHASE[LCR_APB_ADDR_W-1:2]: read_sel_next[RD_OBS_PHASE] = 1'b1;
       default: begin
-        if (csr_read_shadow) begin
-          csr_read_word = csr_shadow_word;
-          csr_read_only = 1'b0;
-        end else begin
-          csr_mapped    = 1'b0;
-          csr_read_only = 1'b0;
-        end
+        read_only_next = 1'b0;
+        if (word_shadow) read_sel_next[RD_SHADOW] = 1'b1;
+        else mapped_next = 1'b0;
       end
     endcase
+  end
+
+  // no reset, as csr_read_addr
+  reg [RD_W-1:0] csr_read_sel;
+
+  always @(posedge clk) begin
+    csr_read_sel  <= read_sel_next;
+    csr_mapped    <= mapped_next;
+    csr_read_only <= read_only_next;
+  end
+
+  // read mux
+  wire [32*RD_W-1:0] read_source;
+
+  assign read_source[32*RD_ID+:32] = LCR_ID_VALUE;
+  assign read_source[32*RD_CTRL+:32] = {31'd0, csr_enable};
+  assign read_source[32*RD_STATUS+:32] = csr_status_word;
+  assign read_source[32*RD_INT_STATUS+:32] = {{(32 - LCR_INT_W) {1'b0}}, csr_int_status};
+  assign read_source[32*RD_INT_ENABLE+:32] = {{(32 - LCR_INT_W) {1'b0}}, csr_int_enable};
+  assign read_source[32*RD_DQ_START_LO+:32] = csr_dq_start[31:0];
+  assign read_source[32*RD_DQ_START_HI+:32] = {
+    {(32 - CSR_HI_W) {1'b0}}, csr_dq_start[LCR_BLK_W-1:32]
+  };
+  assign read_source[32*RD_DQ_FREQ+:32] = csr_dq_freq;
+  assign read_source[32*RD_DQ_RATE+:32] = csr_dq_rate;
+  assign read_source[32*RD_CNT+:32*CSR_CNT_NUM] = csr_cnt;
+  assign read_source[32*RD_BLK_LO+:32] = ing_blkcnt[31:0];
+  assign read_source[32*RD_BLK_HI+:32] = {{(32 - CSR_HI_W) {1'b0}}, csr_blk_hi};
+  assign read_source[32*RD_PPS_LO+:32] = ing_pps_capture[31:0];
+  assign read_source[32*RD_PPS_HI+:32] = {{(32 - CSR_HI_W) {1'b0}}, csr_pps_hi};
+  assign read_source[32*RD_OBS_FREQ+:32] = nco_freq;
+  assign read_source[32*RD_OBS_NU+:32] = pll_nu[LCR_NU_W-1:LCR_NU_W-32];
+  assign read_source[32*RD_OBS_FFLL+:32] = fll_f_fll;
+  assign read_source[32*RD_OBS_FEPH+:32] = dop_f_eph;
+  assign read_source[32*RD_OBS_GAIN+:32] = {{(32 - LCR_GAIN_W) {1'b0}}, agc_gain};
+  assign read_source[32*RD_OBS_PHASE+:32] = nco_phase;
+  assign read_source[32*RD_SHADOW+:32] = csr_shadow_word;
+
+  integer read_index;
+
+  always @(*) begin
+    csr_read_word = 32'd0;
+    for (read_index = 0; read_index < RD_W; read_index = read_index + 1) begin
+      csr_read_word = csr_read_word | ({32{csr_read_sel[read_index]}} & read_source[32*read_index+:32]);
+    end
   end
 
 endmodule
