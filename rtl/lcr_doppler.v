@@ -48,14 +48,32 @@ module lcr_doppler #(
   reg [PTR_W-1:0] dop_head;
   reg [PTR_W-1:0] dop_tail;
 
-  reg [ACC_W-1:0] dop_acc;
   reg [RATE_W-1:0] dop_rate;
+
+  // a < b over 48 bits, from the compares of four 12-bit slices
+  localparam integer SLICE_W = LCR_BLK_W / 4;
+
+  function block_before;
+    input [LCR_BLK_W-1:0] a;
+    input [LCR_BLK_W-1:0] b;
+    integer slice;
+    reg [SLICE_W-1:0] a_slice;
+    reg [SLICE_W-1:0] b_slice;
+    begin
+      block_before = 1'b0;
+      for (slice = 0; slice < 4; slice = slice + 1) begin
+        a_slice = a[slice*SLICE_W+:SLICE_W];
+        b_slice = b[slice*SLICE_W+:SLICE_W];
+        block_before = (a_slice < b_slice) || ((a_slice == b_slice) && block_before);
+      end
+    end
+  endfunction
 
   // head segment
   // An empty queue masks the head, so the unwritten storage never reaches a decision.
   wire [LCR_BLK_W-1:0] head_start = dop_seg_start[dop_head];
   wire head_on_time = !dop_empty && (head_start == ing_blk_s1);
-  wire head_late = !dop_empty && (head_start < ing_blk_s1);
+  wire head_late = !dop_empty && block_before(head_start, ing_blk_s1);
   wire dop_apply = head_on_time || head_late;
 
   // queue occupancy
@@ -101,26 +119,54 @@ module lcr_doppler #(
   end
 
   // frequency ramp
+  // The accumulator steps in two halves. The lower half is kept one step ahead, with the
+  // carry that step passes up, so the upper half adds a carry that already sits in a
+  // register and no carry runs through all 52 bits in one clock. Of the lower half as it
+  // stands, only the f_eph bits are kept.
+  localparam integer LOW_W = ACC_W / 2;
+  localparam integer HIGH_W = ACC_W - LOW_W;
+
+  reg [HIGH_W-1:0] dop_acc_high;
+  reg [LOW_W-1:FRAC] dop_acc_low;
+  reg [LOW_W-1:0] dop_acc_low_ahead;
+  reg dop_acc_carry;
+
   wire [ACC_W-1:0] rate_step = {{(ACC_W - RATE_W) {dop_rate[RATE_W-1]}}, dop_rate};
+  wire [LOW_W:0] low_step = {1'b0, dop_acc_low_ahead} + {1'b0, rate_step[LOW_W-1:0]};
+
+  // a segment's first value and the lower half of its first step
+  wire [LCR_FREQ_W-1:0] head_freq = dop_seg_freq[dop_head];
+  wire [RATE_W-1:0] head_rate = dop_seg_rate[dop_head];
+  wire [ACC_W-1:0] head_acc = {head_freq, {FRAC{1'b0}}};
+  wire [LOW_W:0] head_low_step = {1'b0, head_acc[LOW_W-1:0]} + {1'b0, head_rate[LOW_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dop_acc     <= {ACC_W{1'b0}};
-      dop_rate    <= {RATE_W{1'b0}};
-      dop_applied <= 1'b0;
-      dop_late    <= 1'b0;
+      dop_acc_high      <= {HIGH_W{1'b0}};
+      dop_acc_low       <= {(LOW_W - FRAC) {1'b0}};
+      dop_acc_low_ahead <= {LOW_W{1'b0}};
+      dop_acc_carry     <= 1'b0;
+      dop_rate          <= {RATE_W{1'b0}};
+      dop_applied       <= 1'b0;
+      dop_late          <= 1'b0;
     end else begin
       dop_applied <= dop_apply;
       dop_late    <= head_late;
       if (dop_apply) begin
-        dop_acc  <= {dop_seg_freq[dop_head], {FRAC{1'b0}}};
-        dop_rate <= dop_seg_rate[dop_head];
+        dop_acc_high      <= head_acc[ACC_W-1:LOW_W];
+        dop_acc_low       <= head_acc[LOW_W-1:FRAC];
+        dop_acc_low_ahead <= head_low_step[LOW_W-1:0];
+        dop_acc_carry     <= head_low_step[LOW_W];
+        dop_rate          <= head_rate;
       end else begin
-        dop_acc <= dop_acc + rate_step;
+        dop_acc_high      <= dop_acc_high + rate_step[ACC_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, dop_acc_carry};
+        dop_acc_low <= dop_acc_low_ahead[LOW_W-1:FRAC];
+        dop_acc_low_ahead <= low_step[LOW_W-1:0];
+        dop_acc_carry <= low_step[LOW_W];
       end
     end
   end
 
-  assign dop_f_eph = dop_acc[ACC_W-1:FRAC];
+  assign dop_f_eph = {dop_acc_high, dop_acc_low};
 
 endmodule
