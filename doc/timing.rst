@@ -52,3 +52,54 @@ Each unit was also synthesized alone at 96 MHz by its designer. In that setting 
 input ports carry 30 % of the period as input delay, which is pessimistic for inputs
 that come from registers of other units, and lcr_nco_rot missed by 0.43 ns there. Inside
 the block those inputs come straight from registers.
+
+Units around the loop
+---------------------
+
+Synthesis spends any slack a path has on area, so a long carry chain or a deep table ends
+close to zero slack however fast its quickest form would be. Only a register that cuts
+the chain leaves margin. We cut the long chains of ingress, the Doppler unit and the
+register block with registers that leave every unit-boundary signal and port as it was
+in every clock, so the specification and the model are unchanged.
+
+* lcr_ingress counts the 48-bit block counter in two halves. The upper half takes its
+  carry from a register that is set when the lower half is one short of all ones.
+* lcr_doppler steps the ephemeris accumulator in two 26-bit halves. The lower half runs
+  one step ahead and registers the carry it passes up, and a new segment loads that first
+  step from the queue head. The late-segment test is built from four 12-bit compares.
+* lcr_csr decodes every access from the address register that the read mux already used,
+  because APB holds paddr there in the access phase, reads through a registered one-hot
+  select and takes the CMD address and idle-commit terms one clock ahead. The event
+  counters count in two halves like the block counter.
+
+Each unit was synthesized alone at 32 lanes under ``syn/lcr.sdc`` with the settings of
+``make synth``, and the table gives the repaired estimate for the latest path of each
+kind. A unit alone sees 30 % of the period as input delay on every port. The inputs
+marked (r) come from registers of other units inside the block, which gives their paths
+about 2 ns more than the figure. The APB ports of lcr_csr are ports of the block, so their
+figures stand.
+
+===========  =========================================  ======  =====
+unit         latest path                                before  after
+===========  =========================================  ======  =====
+lcr_ingress  block counter, register to register        0.27    4.35
+lcr_doppler  accumulator, register to register          0.13    1.40
+lcr_doppler  ``ing_blk_s1`` (r) to the queue            0.02    0.02
+lcr_csr      APB input to a register                    0.07    1.19
+lcr_csr      APB input to ``pslverr``                   0.79    1.03
+lcr_csr      address register to ``prdata``             0.37    1.60
+lcr_csr      register to register                       2.08    3.81
+lcr_agc      block power to the fade reference          0.39    0.06
+lcr_agc      ``ing_data_s1`` (r) to a lane power        0.81    0.87
+lcr_nco_rot  lane index to the table register           0.57    0.57
+lcr_nco_rot  ``pll_nu`` (r) to a lane index             0.31    0.31
+===========  =========================================  ======  =====
+
+Two paths are still short of 1 ns. The quarter-wave table of lcr_rotator takes about
+9.3 ns in its smallest form, and reading it as two halves with the choice after edge 4
+gave the same figure, because synthesis made each half as slow. The fade reference of
+lcr_agc adds a shifted difference to its 33-bit value right after the short average has
+taken the new block, two carry chains in one clock of a recurrence that a register
+cannot cut without changing what the reference tracks. The AGC figure moves between
+runs (0.39 and 0.06 ns for the same logic), so it only shows that the path sits at the
+clock.
