@@ -88,12 +88,19 @@ module lcr_nco_rot #(
   end
 
   // lane phases, edge 3
-  reg [LCR_TRIG_IDX_W*LANES-1:0] nco_idx_s3;
+  // The table address leaves the lane-phase stage as a binary column and a one-hot row, so
+  // the table read after edge 3 is one AND-OR level over small tables.
+  localparam integer ROW_W = LCR_TRIG_ADDR_W - LCR_TRIG_COL_W;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [LCR_TRIG_IDX_W-1:0] lane_index;
+      wire [ROW_W-1:0] lane_row = lane_index[LCR_TRIG_ADDR_W-1:LCR_TRIG_COL_W];
+
+      reg [1:0] nco_quad_s3;
+      reg [LCR_TRIG_COL_W-1:0] nco_col_s3;
+      reg [LCR_TRIG_ROWS-1:0] nco_row_s3;
 
       lcr_lane_phase #(
           .LANE(lane)
@@ -108,15 +115,21 @@ module lcr_nco_rot #(
       // Reset, because a valid slot can meet the first index after reset.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          nco_idx_s3[lane*LCR_TRIG_IDX_W+:LCR_TRIG_IDX_W] <= {LCR_TRIG_IDX_W{1'b0}};
+          nco_quad_s3 <= 2'd0;
+          nco_col_s3  <= {LCR_TRIG_COL_W{1'b0}};
+          nco_row_s3  <= {{(LCR_TRIG_ROWS - 1) {1'b0}}, 1'b1};
         end else begin
-          nco_idx_s3[lane*LCR_TRIG_IDX_W+:LCR_TRIG_IDX_W] <= lane_index;
+          nco_quad_s3 <= lane_index[LCR_TRIG_IDX_W-1-:2];
+          nco_col_s3  <= lane_index[LCR_TRIG_COL_W-1:0];
+          nco_row_s3  <= {{(LCR_TRIG_ROWS - 1) {1'b0}}, 1'b1} << lane_row;
         end
       end
 
       lcr_rotator rotator (
           .clk        (clk),
-          .nco_idx_s3 (nco_idx_s3[lane*LCR_TRIG_IDX_W+:LCR_TRIG_IDX_W]),
+          .nco_quad_s3(nco_quad_s3),
+          .nco_col_s3 (nco_col_s3),
+          .nco_row_s3 (nco_row_s3),
           .agc_data_s3(agc_data_s3[lane*LCR_LANE_SMP_W+:LCR_LANE_SMP_W]),
           .rot_data_s5(rot_data_s5[lane*LCR_LANE_SMP_W+:LCR_LANE_SMP_W])
       );

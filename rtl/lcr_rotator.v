@@ -1,4 +1,5 @@
-// Carrier derotation of one lane by a 10-bit phase index.
+// Carrier derotation of one lane by a 10-bit phase index, given as the quadrant, the
+// table column and the one-hot table row.
 //
 // The quadrant is applied to the sample as an exact turn by a multiple of 90 degrees,
 // which leaves a first-quadrant rotation by the unsigned table values. The integer
@@ -7,7 +8,9 @@
 
 module lcr_rotator (
     input  wire        clk,
-    input  wire [ 9:0] nco_idx_s3,
+    input  wire [ 1:0] nco_quad_s3,
+    input  wire [ 3:0] nco_col_s3,
+    input  wire [15:0] nco_row_s3,
     input  wire [19:0] agc_data_s3,
     output reg  [19:0] rot_data_s5
 );
@@ -28,16 +31,39 @@ module lcr_rotator (
   localparam signed [ROUND_W-1:0] SMP_MIN = -(1 <<< (LCR_SMP_W - 1));
 
   // quarter-wave table
-  wire [                1:0] quadrant = nco_idx_s3[LCR_TRIG_IDX_W-1-:2];
-  wire [LCR_TRIG_ADDR_W-1:0] address = nco_idx_s3[LCR_TRIG_ADDR_W-1:0];
-  wire [     LCR_TRIG_W-1:0] sin_mag;
-  wire [     LCR_TRIG_W-1:0] cos_mag;
+  // Each row of the table is a small table on the column bits, and the one-hot row picks
+  // one of them.
+  localparam integer ROW_W = LCR_TRIG_ADDR_W - LCR_TRIG_COL_W;
 
-  lcr_sincos_rom sincos_rom (
-      .addr   (address),
-      .sin_mag(sin_mag),
-      .cos_mag(cos_mag)
-  );
+  wire [1:0] quadrant = nco_quad_s3;
+  wire [LCR_TRIG_ROWS*LCR_TRIG_W-1:0] row_sin;
+  wire [LCR_TRIG_ROWS*LCR_TRIG_W-1:0] row_cos;
+
+  genvar row;
+  generate
+    for (row = 0; row < LCR_TRIG_ROWS; row = row + 1) begin : g_row
+      localparam [ROW_W-1:0] ROW_ADDR = row;
+
+      lcr_sincos_rom sincos_rom (
+          .addr   ({ROW_ADDR, nco_col_s3}),
+          .sin_mag(row_sin[row*LCR_TRIG_W+:LCR_TRIG_W]),
+          .cos_mag(row_cos[row*LCR_TRIG_W+:LCR_TRIG_W])
+      );
+    end
+  endgenerate
+
+  reg [LCR_TRIG_W-1:0] sin_mag;
+  reg [LCR_TRIG_W-1:0] cos_mag;
+  integer row_index;
+
+  always @(*) begin
+    sin_mag = {LCR_TRIG_W{1'b0}};
+    cos_mag = {LCR_TRIG_W{1'b0}};
+    for (row_index = 0; row_index < LCR_TRIG_ROWS; row_index = row_index + 1) begin
+      sin_mag = sin_mag | ({LCR_TRIG_W{nco_row_s3[row_index]}} & row_sin[row_index*LCR_TRIG_W+:LCR_TRIG_W]);
+      cos_mag = cos_mag | ({LCR_TRIG_W{nco_row_s3[row_index]}} & row_cos[row_index*LCR_TRIG_W+:LCR_TRIG_W]);
+    end
+  end
 
   // quadrant turn of the sample
   wire signed [LCR_SMP_W-1:0] in_i = agc_data_s3[LCR_SMP_W-1:0];

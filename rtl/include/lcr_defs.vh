@@ -23,6 +23,8 @@ localparam integer LCR_NU_W = 48;           // integrator, LSB 2^-48
 localparam integer LCR_TRIG_IDX_W = 10;     // table phase bits per cycle
 localparam integer LCR_TRIG_ADDR_W = 8;     // quarter-wave address
 localparam integer LCR_TRIG_W = 9;          // table magnitude 0..256
+localparam integer LCR_TRIG_COL_W = 4;      // table column, the low address bits
+localparam integer LCR_TRIG_ROWS = 16;      // table rows, one-hot on the high address bits
 
 // detector and loop
 localparam integer LCR_TANH_ADDR_W = 6;
