@@ -213,14 +213,16 @@ module lcr_csr #(
   wire [31:0] csr_write_bits = pwdata & csr_byte_mask;
 
   // commands
+  // A CMD write completes when its access phase finds csr_cmd_open set, which holds the
+  // address and idle-commit terms taken one clock ahead and is clear in the first clock
+  // after reset, as pready is. Only the APB strobes are then left in front of the command
+  // pulses and the fan-out of the counter clear.
+  reg csr_cmd_open;
+  wire csr_cmd_write = csr_access && pwrite && csr_cmd_open;
+
   // A push to a full queue cancels the whole CMD write, unless a flush in the same write
   // empties the queue first. An APB access takes two clocks, so dop_full already counts
   // the push of the previous write.
-  // A CMD write completes when the access phase finds csr_cmd_open set, which is the
-  // address, idle commit and live terms taken one clock ahead. Only the APB strobes are
-  // then left before the command pulses and the fan-out of the counter clear.
-  reg csr_cmd_open;
-  wire csr_cmd_write = csr_access && pwrite && csr_cmd_open;
   wire csr_push_refused = csr_cmd_write && csr_write_bits[LCR_CMD_DQ_PUSH] &&
       !csr_write_bits[LCR_CMD_DQ_FLUSH] && dop_full;
   wire csr_cmd_accept = csr_cmd_write && !csr_push_refused;
