@@ -133,6 +133,8 @@ module lcr_doppler #(
 
   wire [ACC_W-1:0] rate_step = {{(ACC_W - RATE_W) {dop_rate[RATE_W-1]}}, dop_rate};
   wire [LOW_W:0] low_step = {1'b0, dop_acc_low_ahead} + {1'b0, rate_step[LOW_W-1:0]};
+  wire [HIGH_W-1:0] high_step = dop_acc_high + rate_step[ACC_W-1:LOW_W] +
+      {{(HIGH_W - 1) {1'b0}}, dop_acc_carry};
 
   // a segment's first value and the lower half of its first step
   wire [LCR_FREQ_W-1:0] head_freq = dop_seg_freq[dop_head];
@@ -159,7 +161,7 @@ module lcr_doppler #(
         dop_acc_carry     <= head_low_step[LOW_W];
         dop_rate          <= head_rate;
       end else begin
-        dop_acc_high      <= dop_acc_high + rate_step[ACC_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, dop_acc_carry};
+        dop_acc_high <= high_step;
         dop_acc_low <= dop_acc_low_ahead[LOW_W-1:FRAC];
         dop_acc_low_ahead <= low_step[LOW_W-1:0];
         dop_acc_carry <= low_step[LOW_W];
