@@ -58,9 +58,9 @@ Units around the loop
 
 Synthesis spends any slack a path has on area, so a long carry chain or a deep table ends
 close to zero slack however fast its quickest form would be. Only a register that cuts
-the chain leaves margin. We cut the long chains of ingress, the Doppler unit and the
-register block with registers that leave every unit-boundary signal and port as it was
-in every clock, so the specification and the model are unchanged.
+the chain leaves margin. We cut the long chains of ingress, the Doppler unit, the
+register block and the table read with registers that leave every unit-boundary signal
+and port as it was in every clock, so the specification and the model are unchanged.
 
 * lcr_ingress counts the 48-bit block counter in two halves. The upper half takes its
   carry from a register that is set when the lower half is one short of all ones.
@@ -71,6 +71,11 @@ in every clock, so the specification and the model are unchanged.
   because APB holds paddr there in the access phase, reads through a registered one-hot
   select and takes the CMD address and idle-commit terms one clock ahead. The event
   counters count in two halves like the block counter.
+* lcr_nco_rot registers the table address of each lane as its column (the low four
+  bits) and a one-hot row, decoded at the end of the lane-phase stage. The rotator reads
+  16 small row tables on the column and picks one with the row. The quarter-wave table
+  read as a whole took about 9.3 ns in its smallest form, and this costs 386 registers
+  and 4 % of the unit's area.
 
 Each unit was synthesized alone at 32 lanes under ``syn/lcr.sdc`` with the settings of
 ``make synth``, and the table gives the repaired estimate for the latest path of each
@@ -91,15 +96,19 @@ lcr_csr      address register to ``prdata``             0.37    1.60
 lcr_csr      register to register                       2.08    3.81
 lcr_agc      block power to the fade reference          0.39    0.06
 lcr_agc      ``ing_data_s1`` (r) to a lane power        0.81    0.87
-lcr_nco_rot  lane index to the table register           0.57    0.57
-lcr_nco_rot  ``pll_nu`` (r) to a lane index             0.31    0.31
+lcr_nco_rot  lane index to the table register           0.57    --
+lcr_nco_rot  table value to the rotated sample          --      0.75
+lcr_nco_rot  ``f_fll`` (r) to a lane index              0.31    0.30
 ===========  =========================================  ======  =====
 
-Two paths are still short of 1 ns. The quarter-wave table of lcr_rotator takes about
-9.3 ns in its smallest form, and reading it as two halves with the choice after edge 4
-gave the same figure, because synthesis made each half as slow. The fade reference of
-lcr_agc adds a shifted difference to its 33-bit value right after the short average has
-taken the new block, two carry chains in one clock of a recurrence that a register
-cannot cut without changing what the reference tracks. The AGC figure moves between
-runs (0.39 and 0.06 ns for the same logic), so it only shows that the path sits at the
-clock.
+Two paths are still short of 1 ns. The products of lcr_rotator after edge 4 have become
+the latest path of lcr_nco_rot, two 11 by 9 bit products with their sum, rounding and
+saturation in one clock. The fade reference of lcr_agc adds a shifted difference to its
+33-bit value right after the short average has taken the new block, two carry chains in
+one clock of a recurrence that a register cannot cut without changing what the
+reference tracks. The AGC figure moves between runs (0.39 and 0.06 ns for the same
+logic), so it only shows that the path sits at the clock.
+
+With these changes ``make synth`` of the whole block met the clock with 0.003 ns to spare
+(331,304 cells, 13,441 registers, 3.69 mm^2), and its latest path lies in lcr_pll, from
+delta to the integrator.
