@@ -204,6 +204,10 @@ Per lane (edge 6), from the rotated sample (I, Q), with the exact products
 * for the lock and slip detectors of lcr_decide, ``b = rnd(II + QQ, 6)`` and
   ``c = rnd(IQ, 5)``.
 
+b lies in 0 to 8192 and c in -8176 to 8192, so b is carried as 14 bits unsigned and c
+as 15 bits signed. Both reach 8192 only for I = Q = -512, which a saturated rotator
+output can give.
+
 The same three products serve the loop and the lock detector, so lcr_decide has no
 multipliers of its own for them.
 
@@ -601,7 +605,8 @@ nco_phase, nco_freq         32     nco_rot      theta_reg and f_reg
 rot_*_s5                    ...    nco_rot      the slot at edge 5, rot_data_s5 is 20N bits
 pll_delta                   32     pll          delta of the slot at edge 8
 pll_sens_s6                 14N    pll          per-lane s, lane k at [14k+13:14k]
-pll_power_s6, pll_cross_s6  14N    pll          per-lane b and c, packed alike
+pll_power_s6                14N    pll          per-lane b, unsigned, packed alike
+pll_cross_s6                15N    pll          per-lane c, lane k at [15k+14:15k]
 pll_sens_sum_s7             19     pll          S of the slot at edge 7 (14 + log2 N bits)
 pll_nu                      48     pll          integrator
 pll_state                   3      pll          sequencer state
