@@ -60,21 +60,27 @@ module lcr_decide #(
   localparam [LCR_SOFT_W-1:0] SOFT_MAX = {LCR_SOFT_W{1'b1}};
 
   // active copies of DECIDE_CFG
-  reg  [7:0] dec_soft_scale;
-  reg  [3:0] dec_erase_thr;
+  // The active copies are read by the bound checker only.
+  wire [7:0] soft_scale;
+  wire [3:0] erase_thr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] dec_soft_scale;
+  wire [3:0] dec_erase_thr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [7:0] soft_scale = rot_commit_s5 ? csr_soft_scale : dec_soft_scale;
-  wire [3:0] erase_thr = rot_commit_s5 ? csr_erase_thr : dec_erase_thr;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_soft_scale <= LCR_RST_DECIDE_CFG[LCR_SOFT_SCALE_LSB+:8];
-      dec_erase_thr  <= LCR_RST_DECIDE_CFG[LCR_ERASE_THR_LSB+:4];
-    end else if (rot_commit_s5) begin
-      dec_soft_scale <= soft_scale;
-      dec_erase_thr  <= erase_thr;
-    end
-  end
+  lcr_commit_reg #(
+      .WIDTH(12),
+      .RESET_VALUE({
+        LCR_RST_DECIDE_CFG[LCR_SOFT_SCALE_LSB+:8], LCR_RST_DECIDE_CFG[LCR_ERASE_THR_LSB+:4]
+      })
+  ) u_decide_cfg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(rot_commit_s5),
+      .shadow({csr_soft_scale, csr_erase_thr}),
+      .active({dec_soft_scale, dec_erase_thr}),
+      .used  ({soft_scale, erase_thr})
+  );
 
   // per-lane symbol terms
   wire [           LANES-1:0] sym_hard;

@@ -40,29 +40,30 @@ module lcr_lockdet (
   localparam integer LEVEL_W = ACC_W + 9;
 
   // active copies of LOCK_CFG
-  reg  [3:0] dec_lock_sh;
-  reg  [3:0] dec_slip_sh;
-  reg  [7:0] dec_lock_on;
-  reg  [7:0] dec_lock_off;
+  wire [3:0] lock_sh;
+  wire [3:0] slip_sh;
+  wire [7:0] lock_on;
+  wire [7:0] lock_off;
 
-  wire [3:0] lock_sh = dec_commit_s7 ? csr_lock_sh : dec_lock_sh;
-  wire [3:0] slip_sh = dec_commit_s7 ? csr_slip_sh : dec_slip_sh;
-  wire [7:0] lock_on = dec_commit_s7 ? csr_lock_on : dec_lock_on;
-  wire [7:0] lock_off = dec_commit_s7 ? csr_lock_off : dec_lock_off;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_lock_sh  <= LCR_RST_LOCK_CFG[LCR_LOCK_SH_LSB+:4];
-      dec_slip_sh  <= LCR_RST_LOCK_CFG[LCR_SLIP_SH_LSB+:4];
-      dec_lock_on  <= LCR_RST_LOCK_CFG[LCR_LOCK_ON_LSB+:8];
-      dec_lock_off <= LCR_RST_LOCK_CFG[LCR_LOCK_OFF_LSB+:8];
-    end else if (dec_commit_s7) begin
-      dec_lock_sh  <= lock_sh;
-      dec_slip_sh  <= slip_sh;
-      dec_lock_on  <= lock_on;
-      dec_lock_off <= lock_off;
-    end
-  end
+  // Every stage of the detectors acts in the marker's own clock, so only used is read.
+  /* verilator lint_off PINCONNECTEMPTY */
+  lcr_commit_reg #(
+      .WIDTH(24),
+      .RESET_VALUE({
+        LCR_RST_LOCK_CFG[LCR_LOCK_SH_LSB+:4],
+        LCR_RST_LOCK_CFG[LCR_SLIP_SH_LSB+:4],
+        LCR_RST_LOCK_CFG[LCR_LOCK_ON_LSB+:8],
+        LCR_RST_LOCK_CFG[LCR_LOCK_OFF_LSB+:8]
+      })
+  ) u_lock_cfg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(dec_commit_s7),
+      .shadow({csr_lock_sh, csr_slip_sh, csr_lock_on, csr_lock_off}),
+      .active(),
+      .used  ({lock_sh, slip_sh, lock_on, lock_off})
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // exponential average, acc + ((target - acc) >>> shift)
   // The new value lies between acc and target, so it needs no saturation.

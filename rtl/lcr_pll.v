@@ -139,16 +139,22 @@ module lcr_pll (
   end
 
   // detector select
-  reg  pll_det_linear_active;
-  wire pll_det_linear_used = rot_commit_s5 ? csr_det_linear : pll_det_linear_active;
+  wire pll_det_linear_used;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pll_det_linear_active <= LCR_RST_LOOP_CFG[LCR_LOOP_DET_LINEAR];
-    end else if (rot_commit_s5) begin
-      pll_det_linear_active <= csr_det_linear;
-    end
-  end
+  // The active copy is read only through used, in the marker's own clock.
+  /* verilator lint_off PINCONNECTEMPTY */
+  lcr_commit_reg #(
+      .WIDTH(1),
+      .RESET_VALUE(LCR_RST_LOOP_CFG[LCR_LOOP_DET_LINEAR])
+  ) u_det_cfg (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(rot_commit_s5),
+      .shadow(csr_det_linear),
+      .active(),
+      .used  (pll_det_linear_used)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // lane detectors
   wire [ LANES*LCR_EPS_W-1:0] pll_eps_s6;
