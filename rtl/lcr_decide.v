@@ -1,8 +1,9 @@
 // Symbol decisions, differential decoding and the output stream. Edge 6 takes the hard
-// decision, reliability, erasure and detector sample of every lane from the rotated slot,
-// and edge 7 decodes each bit against the symbol before it, packs the beat with its status
-// byte and sums the detector products over the lanes. At edge 8 the beat goes into the
-// output buffer and the block sums update the lock and slip detectors.
+// decision, reliability and erasure of every lane from the rotated slot, and edge 7
+// decodes each bit against the symbol before it, packs the beat with its status byte and
+// sums the lane power and cross terms that lcr_pll formed. At edge 8 the beat goes into
+// the output buffer and the block sums, with lcr_pll's S, update the lock and slip
+// detectors.
 
 module lcr_decide #(
     parameter integer LANES = 32
@@ -14,10 +15,14 @@ module lcr_decide #(
     input wire                rot_first_s5,
     input wire                rot_gap_s5,
     input wire                rot_commit_s5,
-    // Q enters only as Q >>> 3, so its low three bits are unused.
+    // Only I enters the decisions.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [20*LANES-1:0] rot_data_s5,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    input wire [14*LANES-1:0] pll_power_s6,
+    input wire [15*LANES-1:0] pll_cross_s6,
+    input wire [14+$clog2(LANES)-1:0] pll_sens_sum_s7,
 
     input wire [7:0] csr_soft_scale,
     input wire [3:0] csr_erase_thr,
@@ -54,7 +59,7 @@ module lcr_decide #(
   localparam integer USER_W = LANES + LCR_TU_STATUS_W;
   localparam integer MAG_W = LCR_SMP_W;
   localparam integer SCALED_W = MAG_W + 8;
-  localparam integer SQ_W = 2 * LCR_DET_W;
+  localparam integer SENS_SUM_W = LCR_SENS_W + $clog2(LANES);
   // Block sums are 20 bits whatever the lane count, which is exact up to 32 lanes.
   localparam integer SUM_W = LCR_LOCK_ACC_W - 8;
   localparam [LCR_SOFT_W-1:0] SOFT_MAX = {LCR_SOFT_W{1'b1}};
@@ -86,8 +91,6 @@ module lcr_decide #(
   wire [           LANES-1:0] sym_hard;
   wire [LCR_SOFT_W*LANES-1:0] sym_rel;
   wire [           LANES-1:0] sym_erased;
-  wire [ LCR_DET_W*LANES-1:0] sym_i3;
-  wire [ LCR_DET_W*LANES-1:0] sym_q3;
 
   genvar k;
   generate
@@ -104,8 +107,6 @@ module lcr_decide #(
       assign sym_hard[k] = lane_i[LCR_SMP_W-1];
       assign sym_rel[k*LCR_SOFT_W+:LCR_SOFT_W] = rel;
       assign sym_erased[k] = rel < erase_thr;
-      assign sym_i3[k*LCR_DET_W+:LCR_DET_W] = lane_i[LCR_SMP_W-1:3];
-      assign sym_q3[k*LCR_DET_W+:LCR_DET_W] = rot_data_s5[k*LCR_LANE_SMP_W+LCR_SMP_W+3+:LCR_DET_W];
     end
   endgenerate
 
@@ -117,8 +118,6 @@ module lcr_decide #(
   reg [           LANES-1:0] dec_hard_s6;
   reg [LCR_SOFT_W*LANES-1:0] dec_rel_s6;
   reg [           LANES-1:0] dec_erased_s6;
-  reg [ LCR_DET_W*LANES-1:0] dec_i3_s6;
-  reg [ LCR_DET_W*LANES-1:0] dec_q3_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,8 +138,6 @@ module lcr_decide #(
     dec_hard_s6   <= sym_hard;
     dec_rel_s6    <= sym_rel;
     dec_erased_s6 <= sym_erased;
-    dec_i3_s6     <= sym_i3;
-    dec_q3_s6     <= sym_q3;
   end
 
   // lane-0 predecessor, lane N-1 of the last valid slot
@@ -197,36 +194,20 @@ module lcr_decide #(
   assign status[LCR_TU_FIRST]      = dec_first_s6;
   assign status[LCR_TU_STATUS_W-1] = 1'b0;
 
-  // detector products
-  wire [SQ_W*LANES-1:0] term_ii;
-  wire [SQ_W*LANES-1:0] term_qq;
-  wire [SQ_W*LANES-1:0] term_iq;
-
-  generate
-    for (k = 0; k < LANES; k = k + 1) begin : g_det
-      wire signed [LCR_DET_W-1:0] i3 = dec_i3_s6[k*LCR_DET_W+:LCR_DET_W];
-      wire signed [LCR_DET_W-1:0] q3 = dec_q3_s6[k*LCR_DET_W+:LCR_DET_W];
-
-      assign term_ii[k*SQ_W+:SQ_W] = i3 * i3;
-      assign term_qq[k*SQ_W+:SQ_W] = q3 * q3;
-      assign term_iq[k*SQ_W+:SQ_W] = i3 * q3;
-    end
-  endgenerate
-
-  // block sums: A = sum(ii) - sum(qq), B = sum(ii) + sum(qq), C = 2 sum(iq)
-  reg [SUM_W-1:0] sum_ii;
-  reg [SUM_W-1:0] sum_qq;
-  reg [SUM_W-1:0] sum_iq;
+  // block sums of the lane power and cross terms
+  reg [SUM_W-1:0] sum_power;
+  reg [SUM_W-1:0] sum_cross;
   integer j;
 
   always @* begin
-    sum_ii = {SUM_W{1'b0}};
-    sum_qq = {SUM_W{1'b0}};
-    sum_iq = {SUM_W{1'b0}};
+    sum_power = {SUM_W{1'b0}};
+    sum_cross = {SUM_W{1'b0}};
     for (j = 0; j < LANES; j = j + 1) begin
-      sum_ii = sum_ii + {{(SUM_W - SQ_W) {1'b0}}, term_ii[j*SQ_W+:SQ_W]};
-      sum_qq = sum_qq + {{(SUM_W - SQ_W) {1'b0}}, term_qq[j*SQ_W+:SQ_W]};
-      sum_iq = sum_iq + {{(SUM_W - SQ_W) {term_iq[j*SQ_W+SQ_W-1]}}, term_iq[j*SQ_W+:SQ_W]};
+      sum_power = sum_power + {{(SUM_W - LCR_POWER_W) {1'b0}}, pll_power_s6[j*LCR_POWER_W+:LCR_POWER_W]};
+      sum_cross = sum_cross + {
+        {(SUM_W - LCR_CROSS_W) {pll_cross_s6[j*LCR_CROSS_W+LCR_CROSS_W-1]}},
+        pll_cross_s6[j*LCR_CROSS_W+:LCR_CROSS_W]
+      };
     end
   end
 
@@ -235,7 +216,6 @@ module lcr_decide #(
   reg              dec_commit_s7;
   reg [BEAT_W-1:0] dec_data_s7;
   reg [USER_W-1:0] dec_user_s7;
-  reg [ SUM_W-1:0] dec_a_s7;
   reg [ SUM_W-1:0] dec_b_s7;
   reg [ SUM_W-1:0] dec_c_s7;
 
@@ -252,10 +232,14 @@ module lcr_decide #(
   always @(posedge clk) begin
     dec_data_s7 <= {bit_soft, bit_value};
     dec_user_s7 <= {status, bit_erased};
-    dec_a_s7    <= sum_ii - sum_qq;
-    dec_b_s7    <= sum_ii + sum_qq;
-    dec_c_s7    <= {sum_iq[SUM_W-2:0], 1'b0};
+    dec_b_s7    <= sum_power;
+    dec_c_s7    <= sum_cross;
   end
+
+  // A is lcr_pll's own edge-7 register
+  wire [SUM_W-1:0] dec_a_s7 = {
+    {(SUM_W - SENS_SUM_W) {pll_sens_sum_s7[SENS_SUM_W-1]}}, pll_sens_sum_s7
+  };
 
   // edge 8
   lcr_lockdet u_lockdet (

@@ -40,6 +40,10 @@ module lcr_pll (
     csr_grace,
     pll_delta,
     pll_nu,
+    pll_sens_s6,
+    pll_power_s6,
+    pll_cross_s6,
+    pll_sens_sum_s7,
     pll_state,
     pll_gear_trk,
     pll_lock_clear,
@@ -63,6 +67,7 @@ module lcr_pll (
   localparam integer TIMEOUT_W = 24;
   localparam integer UNLOCK_W = 16;
   localparam integer GRACE_W = 16;
+  localparam integer SENS_SUM_W = LCR_SENS_W + $clog2(LANES);
 
   input clk;
   input rst_n;
@@ -103,6 +108,10 @@ module lcr_pll (
   input [GRACE_W-1:0] csr_grace;
   output [LCR_PHASE_W-1:0] pll_delta;
   output [LCR_NU_W-1:0] pll_nu;
+  output [LANES*LCR_SENS_W-1:0] pll_sens_s6;
+  output [LANES*LCR_POWER_W-1:0] pll_power_s6;
+  output [LANES*LCR_CROSS_W-1:0] pll_cross_s6;
+  output [SENS_SUM_W-1:0] pll_sens_sum_s7;
   output [LCR_STATE_W-1:0] pll_state;
   output pll_gear_trk;
   output pll_lock_clear;
@@ -157,8 +166,7 @@ module lcr_pll (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // lane detectors
-  wire [ LANES*LCR_EPS_W-1:0] pll_eps_s6;
-  wire [LANES*LCR_SENS_W-1:0] pll_sens_s6;
+  wire [LANES*LCR_EPS_W-1:0] pll_eps_s6;
 
   genvar lane;
   generate
@@ -169,7 +177,9 @@ module lcr_pll (
           .pll_det_linear(pll_det_linear_used),
           .rot_lane_s5   (rot_data_s5[lane*LCR_LANE_SMP_W+:LCR_LANE_SMP_W]),
           .pll_eps_s6    (pll_eps_s6[lane*LCR_EPS_W+:LCR_EPS_W]),
-          .pll_sens_s6   (pll_sens_s6[lane*LCR_SENS_W+:LCR_SENS_W])
+          .pll_sens_s6   (pll_sens_s6[lane*LCR_SENS_W+:LCR_SENS_W]),
+          .pll_power_s6  (pll_power_s6[lane*LCR_POWER_W+:LCR_POWER_W]),
+          .pll_cross_s6  (pll_cross_s6[lane*LCR_CROSS_W+:LCR_CROSS_W])
       );
     end
   endgenerate
@@ -204,7 +214,8 @@ module lcr_pll (
       .csr_ki_trk_mant (csr_ki_trk_mant),
       .csr_ki_trk_exp  (csr_ki_trk_exp),
       .pll_delta       (pll_delta),
-      .pll_nu          (pll_nu)
+      .pll_nu          (pll_nu),
+      .pll_sens_sum_s7 (pll_sens_sum_s7)
   );
 
   // sequencer

@@ -26,7 +26,8 @@ module lcr_pll_loop (
     csr_ki_trk_mant,
     csr_ki_trk_exp,
     pll_delta,
-    pll_nu
+    pll_nu,
+    pll_sens_sum_s7
 );
 
   parameter LANES = 32;
@@ -76,6 +77,7 @@ module lcr_pll_loop (
   input [LCR_KEXP_W-1:0] csr_ki_trk_exp;
   output reg [LCR_PHASE_W-1:0] pll_delta;
   output reg [LCR_NU_W-1:0] pll_nu;
+  output reg [SUM_W-1:0] pll_sens_sum_s7;
 
   integer lane;
 
@@ -148,6 +150,15 @@ module lcr_pll_loop (
         {(SUM_W - LCR_SENS_W) {pll_sens_s6[lane*LCR_SENS_W+LCR_SENS_W-1]}},
         pll_sens_s6[lane*LCR_SENS_W+:LCR_SENS_W]
       };
+    end
+  end
+
+  // block sensitivity for the lock detector
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pll_sens_sum_s7 <= {SUM_W{1'b0}};
+    end else begin
+      pll_sens_sum_s7 <= pll_sens_total;
     end
   end
 

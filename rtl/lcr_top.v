@@ -30,6 +30,9 @@ module lcr_top #(
     output irq
 );
 
+  // width of a block sum of 14-bit lane terms
+  localparam integer SUM_W = 14 + $clog2(LANES);
+
   // synchronizers
   wire core_rst_n;
   wire pps_sync;
@@ -158,6 +161,13 @@ module lcr_top #(
   wire                pll_stale;
   wire                pll_agc_restart;
   wire                pll_fll_restart;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The lane sensitivities are kept for the testbench, the lock detector takes their sum.
+  wire [14*LANES-1:0] pll_sens_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [14*LANES-1:0] pll_power_s6;
+  wire [15*LANES-1:0] pll_cross_s6;
+  wire [   SUM_W-1:0] pll_sens_sum_s7;
 
   // FLL
   wire [        31:0] fll_f_fll;
@@ -321,6 +331,10 @@ module lcr_top #(
       .csr_grace       (csr_grace),
       .pll_delta       (pll_delta),
       .pll_nu          (pll_nu),
+      .pll_sens_s6     (pll_sens_s6),
+      .pll_power_s6    (pll_power_s6),
+      .pll_cross_s6    (pll_cross_s6),
+      .pll_sens_sum_s7 (pll_sens_sum_s7),
       .pll_state       (pll_state),
       .pll_gear_trk    (pll_gear_trk),
       .pll_lock_clear  (pll_lock_clear),
@@ -368,6 +382,9 @@ module lcr_top #(
       .rot_gap_s5     (rot_gap_s5),
       .rot_commit_s5  (rot_commit_s5),
       .rot_data_s5    (rot_data_s5),
+      .pll_power_s6   (pll_power_s6),
+      .pll_cross_s6   (pll_cross_s6),
+      .pll_sens_sum_s7(pll_sens_sum_s7),
       .csr_soft_scale (csr_soft_scale),
       .csr_erase_thr  (csr_erase_thr),
       .csr_lock_sh    (csr_lock_sh),
