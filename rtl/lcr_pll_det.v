@@ -1,7 +1,7 @@
 // One lane of the carrier phase detector. The lane forms the products I I, Q Q and I Q
 // once, and from them the linear error, the sensitivity s and the power and cross terms
 // b and c that lcr_decide sums for its lock and slip detectors. The tanh error looks up
-// tanh(|I|) and multiplies it into Q, with the sign of I folded into the product's rows.
+// tanh(|I|) and multiplies it into Q or -Q.
 
 module lcr_pll_det (
     clk,
@@ -20,6 +20,7 @@ module lcr_pll_det (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer COARSE_W = LCR_SMP_W - 2;
+  localparam integer FACTOR_W = LCR_SMP_W + 1;
   localparam integer TANH_SUM_W = LCR_EPS_W + 5;
   localparam integer SQUARE_W = 2 * LCR_SMP_W;
   localparam integer LIN_W = SQUARE_W - 4;
@@ -27,7 +28,6 @@ module lcr_pll_det (
   localparam signed [TANH_SUM_W-1:0] TANH_HALF = 16;
   localparam signed [TANH_SUM_W-1:0] TANH_HALF_FLIP = 15;
   localparam signed [SQUARE_W-1:0] LIN_HALF = 8;
-  localparam signed [SQUARE_W-1:0] CROSS_HALF = 16;
   localparam signed [SQUARE_W-1:0] SQUARE_HALF = 32;
   localparam signed [LIN_W-1:0] EPS_MAX = (1 << (LCR_EPS_W - 1)) - 1;
   localparam signed [LIN_W-1:0] EPS_MIN = -(1 << (LCR_EPS_W - 1));
@@ -51,7 +51,6 @@ module lcr_pll_det (
   wire signed [SQUARE_W-1:0] pll_lin_sum;
   wire signed [SQUARE_W-1:0] pll_sens_sum;
   wire [SQUARE_W-1:0] pll_power_sum;
-  wire signed [SQUARE_W-1:0] pll_cross_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // table lookup
@@ -74,24 +73,23 @@ module lcr_pll_det (
   );
 
   // tanh error
-  // For I < 0 we need -rnd(Q t, 5), which is (-Q t + 15) >> 5 including the ties. -Q t
-  // is ~Q t + t, and ~Q stays within 10 bits, so the sign only inverts Q and adds a row
-  // of t to the product, and the table output enters the adder tree straight away.
-  wire signed [LCR_SMP_W-1:0] pll_q_flip = pll_i_neg ? ~pll_q : pll_q;
-  wire signed [LCR_TANH_W:0] pll_tanh_factor = {1'b0, pll_tanh};
-  wire signed [TANH_SUM_W-1:0] pll_tanh_row = pll_i_neg ? {{(TANH_SUM_W - LCR_TANH_W) {1'b0}}, pll_tanh}
-                                                     : {TANH_SUM_W{1'b0}};
+  // For I < 0 we multiply by -Q and round with a bias of 15, which equals -rnd(Q t, 5)
+  // including the ties.
+  wire signed [  FACTOR_W-1:0] pll_q_wide = {pll_q[LCR_SMP_W-1], pll_q};
+  wire signed [  FACTOR_W-1:0] pll_q_signed = pll_i_neg ? -pll_q_wide : pll_q_wide;
+  wire signed [  LCR_TANH_W:0] pll_tanh_factor = {1'b0, pll_tanh};
   wire signed [TANH_SUM_W-1:0] pll_tanh_half = pll_i_neg ? TANH_HALF_FLIP : TANH_HALF;
-  assign pll_tanh_sum = pll_q_flip * pll_tanh_factor + pll_tanh_row + pll_tanh_half;
+  assign pll_tanh_sum = pll_q_signed * pll_tanh_factor + pll_tanh_half;
   wire [LCR_EPS_W-1:0] pll_tanh_eps = pll_tanh_sum[LCR_EPS_W+4:5];
 
   // lane products
   wire signed [SQUARE_W-1:0] pll_ii = pll_i * pll_i;
   wire signed [SQUARE_W-1:0] pll_qq = pll_q * pll_q;
-  wire signed [SQUARE_W-1:0] pll_iq = pll_i * pll_q;
 
   // linear error
-  assign pll_lin_sum = pll_iq + LIN_HALF;
+  // I Q is formed once, with the linear error's rounding bias already in its adder tree,
+  // so the error does not wait for a second carry chain.
+  assign pll_lin_sum = pll_i * pll_q + LIN_HALF;
   wire signed [LIN_W-1:0] pll_lin_rnd = pll_lin_sum[SQUARE_W-1:4];
   wire signed [LCR_EPS_W-1:0] pll_lin_eps =
       (pll_lin_rnd > EPS_MAX) ? EPS_MAX[LCR_EPS_W-1:0] :
@@ -99,10 +97,14 @@ module lcr_pll_det (
   wire [LCR_EPS_W-1:0] pll_eps = pll_det_linear ? pll_lin_eps : pll_tanh_eps;
 
   // sensitivity, power and cross terms
-  // II + QQ + 32 stays below 2^20, so the power sum is read as unsigned.
+  // II + QQ + 32 stays below 2^20, so the power sum is read as unsigned. The cross term
+  // rnd(IQ, 5) is (IQ + 8 + 8) >> 5, which adds one to (IQ + 8) >> 5 exactly when bits 4
+  // and 3 of IQ + 8 are both set.
   assign pll_sens_sum  = pll_ii - pll_qq + SQUARE_HALF;
   assign pll_power_sum = pll_ii + pll_qq + SQUARE_HALF;
-  assign pll_cross_sum = pll_iq + CROSS_HALF;
+  wire pll_cross_up = pll_lin_sum[4] & pll_lin_sum[3];
+  wire [LCR_CROSS_W-1:0] pll_cross =
+      pll_lin_sum[LCR_CROSS_W+4:5] + {{(LCR_CROSS_W - 1) {1'b0}}, pll_cross_up};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,7 +116,7 @@ module lcr_pll_det (
       pll_eps_s6   <= pll_eps;
       pll_sens_s6  <= pll_sens_sum[LCR_SENS_W+5:6];
       pll_power_s6 <= pll_power_sum[LCR_POWER_W+5:6];
-      pll_cross_s6 <= pll_cross_sum[LCR_CROSS_W+4:5];
+      pll_cross_s6 <= pll_cross;
     end
   end
 
