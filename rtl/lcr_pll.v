@@ -148,22 +148,22 @@ module lcr_pll (
   end
 
   // detector select
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pll_det_linear_active;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pll_det_linear_used;
 
-  // The active copy is read only through used, in the marker's own clock.
-  /* verilator lint_off PINCONNECTEMPTY */
   lcr_commit_reg #(
-      .WIDTH(1),
+      .WIDTH      (1),
       .RESET_VALUE(LCR_RST_LOOP_CFG[LCR_LOOP_DET_LINEAR])
-  ) u_det_cfg (
+  ) u_det_commit (
       .clk   (clk),
       .rst_n (rst_n),
       .commit(rot_commit_s5),
       .shadow(csr_det_linear),
-      .active(),
+      .active(pll_det_linear_active),
       .used  (pll_det_linear_used)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // lane detectors
   wire [LANES*LCR_EPS_W-1:0] pll_eps_s6;
