@@ -153,15 +153,6 @@ module lcr_pll_loop (
     end
   end
 
-  // block sensitivity for the lock detector
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pll_sens_sum_s7 <= {SUM_W{1'b0}};
-    end else begin
-      pll_sens_sum_s7 <= pll_sens_total;
-    end
-  end
-
   // edge 7 registers
   reg signed [SUM_W-1:0] pll_err_sum_s7;
   reg [LCR_KMANT_W-1:0] pll_kp_mant_s7;
@@ -310,6 +301,15 @@ module lcr_pll_loop (
       end else if (pll_loop_run) begin
         pll_nu <= pll_nu_step;
       end
+    end
+  end
+
+  // block sensitivity for the lock detector
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pll_sens_sum_s7 <= {SUM_W{1'b0}};
+    end else begin
+      pll_sens_sum_s7 <= pll_sens_total;
     end
   end
 

@@ -29,8 +29,6 @@ localparam integer LCR_TANH_ADDR_W = 6;
 localparam integer LCR_TANH_W = 7;
 localparam integer LCR_EPS_W = 14;          // per-lane error, LSB 2^-8
 localparam integer LCR_SENS_W = 14;         // per-lane I^2-Q^2, LSB 2^-6
-localparam integer LCR_POWER_W = 14;        // per-lane I^2+Q^2, unsigned, LSB 2^-6
-localparam integer LCR_CROSS_W = 15;        // per-lane I Q, LSB 2^-5
 localparam integer LCR_SHAT_W = 16;         // scaled block sensitivity
 localparam integer LCR_DQ_SHIFT = 10;       // delta LSBs dropped for compensation
 localparam integer LCR_DQ_W = 22;
@@ -46,6 +44,8 @@ localparam integer LCR_LOOP_DELAY = 6;      // blocks from a rotation to the fir
 
 // decide
 localparam integer LCR_SOFT_W = 4;
+localparam integer LCR_POWER_W = 14;        // lock detector term I^2+Q^2, unsigned, LSB 2^-6
+localparam integer LCR_CROSS_W = 15;        // lock detector term I Q, LSB 2^-5
 localparam integer LCR_LOCK_ACC_W = 28;
 
 // output beat: 32 decoded bits, 32 soft values; tuser: erasures and status
