@@ -130,6 +130,56 @@ module lcr_tb_compare
         count++;
       end
     end
+    count += compare_pll_terms();
+    return count;
+  endfunction
+
+  // lcr_pll's lane terms at edge 6 and S at edge 7, for valid slots, whose validity the
+  // model gave one and two clocks earlier at edge 5
+  localparam int SENS_SUM_W = 14 + $clog2(LANES);
+  bit pll_valid_s6, pll_valid_s7;
+
+  function automatic int compare_pll_terms();
+    int count = 0;
+    string signal[3] = '{"pll_sens_s6", "pll_power_s6", "pll_cross_s6"};
+    int lane_w[3] = '{14, 14, 15};
+    bit [SMP_W-1:0] expected;
+    logic [SMP_W-1:0] seen;
+    bit [14:0] mask, lane_expected;
+    logic [14:0] lane_seen;
+    logic [31:0] sum_seen;
+    bit [31:0] sum_expected;
+
+    if (pll_valid_s6) begin
+      for (int which = 0; which < 3; which++) begin
+        lcr_tb_model_pll_lanes(model, which, expected);
+        seen = which == 0 ? SMP_W'(lcr_tb.dut.pll_sens_s6)
+             : which == 1 ? SMP_W'(lcr_tb.dut.pll_power_s6) : SMP_W'(lcr_tb.dut.pll_cross_s6);
+        mask = (15'h1 << lane_w[which]) - 1;
+        for (int k = 0; k < LANES; k++) begin
+          lane_expected = expected[k*lane_w[which]+:15] & mask;
+          lane_seen = seen[k*lane_w[which]+:15] & mask;
+          if (lane_seen !== lane_expected) begin
+            differ($sformatf("%s lane %0d", signal[which], k), $sformatf("0x%0h", lane_expected),
+                   $sformatf("0x%0h", lane_seen));
+            count++;
+            break;
+          end
+        end
+      end
+    end
+
+    if (pll_valid_s7) begin
+      sum_expected = low_bits(lcr_tb_model_pll_sens_sum(model), SENS_SUM_W);
+      sum_seen = 32'(lcr_tb.dut.pll_sens_sum_s7);
+      if (sum_seen !== sum_expected) begin
+        differ("pll_sens_sum_s7", $sformatf("0x%0h", sum_expected), $sformatf("0x%0h", sum_seen));
+        count++;
+      end
+    end
+
+    pll_valid_s7 = pll_valid_s6;
+    pll_valid_s6 = lcr_tb_model_scalar(model, ID_ROT_VALID) != 0;
     return count;
   endfunction
 

@@ -122,6 +122,27 @@ void lcr_tb_model_slot(void *handle, int stage, svBitVecVal *data)
         data[k] = words[k];
 }
 
+/* lcr_pll lane terms: 0 s and 1 b in 14 bits, 2 c in 15 bits, lane k at width * k */
+void lcr_tb_model_pll_lanes(void *handle, int which, svBitVecVal *data)
+{
+    tb_model *m = handle;
+    const int *values = which == 0 ? m->obs.pll_sens_s6
+                      : which == 1 ? m->obs.pll_power_s6 : m->obs.pll_cross_s6;
+    uint32_t words[(20 * LCR_FX_MAX_LANES) / 32];
+    int width = which == 2 ? 15 : 14;
+    int n_words = (width * m->lanes + 31) / 32;
+
+    lcr_fx_pack_lanes(m->lanes, width, values, words);
+    for (int k = 0; k < n_words; k++)
+        data[k] = words[k];
+}
+
+/* lcr_pll's S at edge 7 */
+int lcr_tb_model_pll_sens_sum(void *handle)
+{
+    return ((tb_model *)handle)->obs.pll_sens_sum_s7;
+}
+
 void lcr_tb_model_clock(void *handle)
 {
     lcr_fx_clock(((tb_model *)handle)->fx);

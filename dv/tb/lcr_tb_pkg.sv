@@ -111,6 +111,9 @@ package lcr_tb_pkg;
   import "DPI-C" function int lcr_tb_model_scalar(input chandle handle, input int id);
   import "DPI-C" function void lcr_tb_model_slot(
       input chandle handle, input int stage, output bit [SMP_W-1:0] data);
+  import "DPI-C" function void lcr_tb_model_pll_lanes(
+      input chandle handle, input int which, output bit [SMP_W-1:0] data);
+  import "DPI-C" function int lcr_tb_model_pll_sens_sum(input chandle handle);
   import "DPI-C" function void lcr_tb_model_clock(input chandle handle);
 
   // channel
