@@ -623,7 +623,7 @@ pll_delta                   32     pll          delta of the slot at edge 8
 pll_sens_s6                 14N    pll          per-lane s, lane k at [14k+13:14k]
 pll_power_s6                14N    pll          per-lane b, unsigned, packed alike
 pll_cross_s6                15N    pll          per-lane c, lane k at [15k+14:15k]
-pll_sens_sum_s7             19     pll          S of the slot at edge 7 (14 + log2 N bits)
+pll_sens_sum_s7             14+n   pll          S of the slot at edge 7, n = log2 N
 pll_nu                      48     pll          integrator
 pll_state                   3      pll          sequencer state
 pll_gear_trk                1      pll          gains of the step in pll_delta

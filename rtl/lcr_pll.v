@@ -1,5 +1,5 @@
 // Carrier PLL. Every lane forms its phase error and sensitivity at edge 6, the loop sums
-// them and scales the sensitivity at edge 7, and at edge 8 the delay-compensated PI filter
+// them and scales the sensitivity by the gains at edge 7, and at edge 8 the delay-compensated PI filter
 // writes the phase step and the integrator while the acquisition sequencer steps. The
 // sequencer also takes the FLL's hand-off and parks the loop in holdover during fades.
 
