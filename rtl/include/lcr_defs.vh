@@ -50,7 +50,8 @@ localparam integer LCR_LOOP_DELAY = 6;      // blocks from a rotation to the fir
 
 // decide
 localparam integer LCR_SOFT_W = 4;
-localparam integer LCR_DET_W = 7;           // lock and slip detector samples, LSB 2^-3
+localparam integer LCR_POWER_W = 14;        // lock detector term I^2+Q^2, unsigned, LSB 2^-6
+localparam integer LCR_CROSS_W = 15;        // lock detector term I Q, LSB 2^-5
 localparam integer LCR_LOCK_ACC_W = 28;
 
 // output beat: 32 decoded bits, 32 soft values; tuser: erasures and status
