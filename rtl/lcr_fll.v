@@ -1,8 +1,8 @@
 // Frequency-locked loop. Every lane multiplies its reduced sample by the conjugate of its
-// predecessor at edge 6, edge 7 sums the squared pair products of the slot, and in the FLL
-// state edge 8 adds the slot into a window. A full window is solved by a CORDIC and its
-// estimate, written 20 clocks later, either steps f_fll or becomes the hand-off request
-// that lcr_pll takes over into its integrator.
+// predecessor at edge 6, edge 7 sums the squared pair products in groups of lanes, and in
+// the FLL state edge 8 adds the groups of the slot into a window. A full window is solved
+// by a CORDIC and its estimate, written 20 clocks later, either steps f_fll or becomes the
+// hand-off request that lcr_pll takes over into its integrator.
 
 module lcr_fll (
     clk,
@@ -39,11 +39,14 @@ module lcr_fll (
 
   localparam integer FIELD_W = 4;
   localparam integer GATE_W = 8;
+  localparam integer CFG_W = 4 * FIELD_W + GATE_W;
   localparam integer RED_W = 2 * LCR_FLL_SMP_W;
   localparam integer PAIR2_W = 2 * LCR_FLL_PAIR_W;
   localparam integer SQUARE_W = 2 * LCR_FLL_PAIR_W - 3;
   localparam integer LANE_BITS = $clog2(LANES);
-  localparam integer BSUM_W = SQUARE_W + LANE_BITS;
+  localparam integer GROUP_BITS = (LANE_BITS < 3) ? LANE_BITS : 3;
+  localparam integer GROUPS = 1 << (LANE_BITS - GROUP_BITS);
+  localparam integer GROUP_W = SQUARE_W + GROUP_BITS;
   localparam integer COUNT_W = (1 << FIELD_W) - LANE_BITS;
   localparam integer TIMER_W = 5;
   localparam integer MAG_W = LCR_FLL_ACC_W + 1;
@@ -54,13 +57,19 @@ module lcr_fll (
   localparam integer NU_HI_LSB = LCR_NU_W - LCR_FREQ_W;
 
   localparam integer DUE_INDEX = LCR_FLL_SOLVE_CLOCKS - 1;
+  localparam integer PREP_INDEX = DUE_INDEX - 1;
   localparam integer LAST_INDEX = LCR_FLL_SOLVE_CLOCKS + LCR_FLL_GUARD_CLOCKS - 2;
 
+  localparam [TIMER_W-1:0] MAG_CLOCK = 0;
+  localparam [TIMER_W-1:0] SUM_CLOCK = 1;
+  localparam [TIMER_W-1:0] PREP_CLOCK = PREP_INDEX[TIMER_W-1:0];
   localparam [TIMER_W-1:0] DUE_CLOCK = DUE_INDEX[TIMER_W-1:0];
   localparam [TIMER_W-1:0] LAST_CLOCK = LAST_INDEX[TIMER_W-1:0];
   localparam [FIELD_W:0] LANE_BITS_FIELD = LANE_BITS[FIELD_W:0];
   localparam [COUNT_W-1:0] ONE_SLOT = 1;
   localparam [FIELD_W-1:0] HANDOFF_COUNT_MAX = {FIELD_W{1'b1}};
+
+  localparam [CFG_W-1:0] RST_CFG = LCR_RST_FLL_CFG[CFG_W-1:0];
 
   input clk;
   input rst_n;
@@ -89,6 +98,8 @@ module lcr_fll (
   output reg fll_update;
 
   integer lane;
+  integer group;
+  integer part;
 
   // slot sideband
   reg fll_valid_s6;
@@ -96,7 +107,6 @@ module lcr_fll (
   reg fll_commit_s6;
   reg fll_valid_s7;
   reg fll_gap_s7;
-  reg fll_commit_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -105,14 +115,12 @@ module lcr_fll (
       fll_commit_s6 <= 1'b0;
       fll_valid_s7  <= 1'b0;
       fll_gap_s7    <= 1'b0;
-      fll_commit_s7 <= 1'b0;
     end else begin
       fll_valid_s6  <= rot_valid_s5;
       fll_gap_s6    <= rot_gap_s5;
       fll_commit_s6 <= rot_commit_s5;
       fll_valid_s7  <= fll_valid_s6;
       fll_gap_s7    <= fll_gap_s6;
-      fll_commit_s7 <= fll_commit_s6;
     end
   end
 
@@ -123,7 +131,7 @@ module lcr_fll (
   wire [LANES*SQUARE_W-1:0] fll_sum_sq;
   reg [RED_W-1:0] fll_tail_s6;
 
-  // The edge-7 trees take the squares, so the pair products stay inside the lanes.
+  // The edge-7 sums take the squares, so the pair products stay inside the lanes.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES*PAIR2_W-1:0] fll_pair_s6;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -171,78 +179,104 @@ module lcr_fll (
     end
   end
 
-  // block sums
-  // Edge 7 holds A, B and C, the sums of Re u^2, Im u^2 and (Re u + Im u)^2 over the
-  // counted pairs, three trees of unsigned squares in place of a product per lane for
+  // group sums
+  // Edge 7 holds A, B and C, the sums of Re u^2, Im u^2 and (Re u + Im u)^2 over groups
+  // of eight lanes, three trees of unsigned squares in place of a product per lane for
   // 2 Re u Im u. Edge 8 forms ZRb = A - B, ZMb = A + B and ZIb = C - A - B inside the
-  // window add.
-  reg [BSUM_W-1:0] fll_re_block;
-  reg [BSUM_W-1:0] fll_im_block;
-  reg [BSUM_W-1:0] fll_sum_block;
+  // window add, so neither clock carries a whole 32-lane tree.
+  reg [GROUPS*GROUP_W-1:0] fll_re_part;
+  reg [GROUPS*GROUP_W-1:0] fll_im_part;
+  reg [GROUPS*GROUP_W-1:0] fll_sum_part;
 
   always @(*) begin
-    fll_re_block  = {BSUM_W{1'b0}};
-    fll_im_block  = {BSUM_W{1'b0}};
-    fll_sum_block = {BSUM_W{1'b0}};
+    fll_re_part  = {(GROUPS * GROUP_W) {1'b0}};
+    fll_im_part  = {(GROUPS * GROUP_W) {1'b0}};
+    fll_sum_part = {(GROUPS * GROUP_W) {1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      fll_re_block  = fll_re_block + {{LANE_BITS{1'b0}}, fll_re_sq[lane*SQUARE_W+:SQUARE_W]};
-      fll_im_block  = fll_im_block + {{LANE_BITS{1'b0}}, fll_im_sq[lane*SQUARE_W+:SQUARE_W]};
-      fll_sum_block = fll_sum_block + {{LANE_BITS{1'b0}}, fll_sum_sq[lane*SQUARE_W+:SQUARE_W]};
+      group = lane >> GROUP_BITS;
+      fll_re_part[group*GROUP_W+:GROUP_W] = fll_re_part[group*GROUP_W+:GROUP_W] +
+          {{GROUP_BITS{1'b0}}, fll_re_sq[lane*SQUARE_W+:SQUARE_W]};
+      fll_im_part[group*GROUP_W+:GROUP_W] = fll_im_part[group*GROUP_W+:GROUP_W] +
+          {{GROUP_BITS{1'b0}}, fll_im_sq[lane*SQUARE_W+:SQUARE_W]};
+      fll_sum_part[group*GROUP_W+:GROUP_W] = fll_sum_part[group*GROUP_W+:GROUP_W] +
+          {{GROUP_BITS{1'b0}}, fll_sum_sq[lane*SQUARE_W+:SQUARE_W]};
     end
   end
 
-  reg [BSUM_W-1:0] fll_re_s7;
-  reg [BSUM_W-1:0] fll_im_s7;
-  reg [BSUM_W-1:0] fll_sum_s7;
+  reg [GROUPS*GROUP_W-1:0] fll_re_s7;
+  reg [GROUPS*GROUP_W-1:0] fll_im_s7;
+  reg [GROUPS*GROUP_W-1:0] fll_sum_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fll_re_s7  <= {BSUM_W{1'b0}};
-      fll_im_s7  <= {BSUM_W{1'b0}};
-      fll_sum_s7 <= {BSUM_W{1'b0}};
+      fll_re_s7  <= {(GROUPS * GROUP_W) {1'b0}};
+      fll_im_s7  <= {(GROUPS * GROUP_W) {1'b0}};
+      fll_sum_s7 <= {(GROUPS * GROUP_W) {1'b0}};
     end else begin
-      fll_re_s7  <= fll_re_block;
-      fll_im_s7  <= fll_im_block;
-      fll_sum_s7 <= fll_sum_block;
+      fll_re_s7  <= fll_re_part;
+      fll_im_s7  <= fll_im_part;
+      fll_sum_s7 <= fll_sum_part;
     end
   end
 
   // active copies
-  reg [FIELD_W-1:0] fll_win_first_active;
-  reg [FIELD_W-1:0] fll_win_active;
-  reg [FIELD_W-1:0] fll_gain_sh_active;
-  reg [FIELD_W-1:0] fll_handoff_n_active;
-  reg [GATE_W-1:0] fll_gate_active;
-  reg [LCR_FREQ_W-1:0] fll_thresh_active;
-  reg [LCR_FREQ_W-1:0] fll_clamp_active;
+  // The copies load as the marker leaves edge 6, a clock early, so that the s7 values sit
+  // in registers and the update can read the next clock's values ahead. The CSR holds
+  // every shadow register while a commit is in flight, so the early load sees the same
+  // values as the marker's own s7 clock.
+  wire [LCR_FREQ_W-1:0] fll_thresh_next_s7;
+  wire [LCR_FREQ_W-1:0] fll_clamp_s7;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fll_win_first_active <= LCR_RST_FLL_CFG[LCR_FLL_WIN_FIRST_LSB+:FIELD_W];
-      fll_win_active       <= LCR_RST_FLL_CFG[LCR_FLL_WIN_LSB+:FIELD_W];
-      fll_gain_sh_active   <= LCR_RST_FLL_CFG[LCR_FLL_GAIN_SH_LSB+:FIELD_W];
-      fll_handoff_n_active <= LCR_RST_FLL_CFG[LCR_FLL_HANDOFF_N_LSB+:FIELD_W];
-      fll_gate_active      <= LCR_RST_FLL_CFG[LCR_FLL_GATE_LSB+:GATE_W];
-      fll_thresh_active    <= LCR_RST_FLL_THRESH;
-      fll_clamp_active     <= LCR_RST_FREQ_CLAMP;
-    end else if (fll_commit_s7) begin
-      fll_win_first_active <= csr_fll_win_first;
-      fll_win_active       <= csr_fll_win;
-      fll_gain_sh_active   <= csr_fll_gain_sh;
-      fll_handoff_n_active <= csr_fll_handoff_n;
-      fll_gate_active      <= csr_fll_gate;
-      fll_thresh_active    <= csr_fll_thresh;
-      fll_clamp_active     <= csr_freq_clamp;
-    end
-  end
+  // Each group is read through one of its two views, or the settings through the view
+  // that their clock needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CFG_W-1:0] fll_cfg_s7;
+  wire [CFG_W-1:0] fll_cfg_next_s7;
+  wire [LCR_FREQ_W-1:0] fll_thresh_s7;
+  wire [LCR_FREQ_W-1:0] fll_clamp_next_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [FIELD_W-1:0] fll_win_first_used = fll_commit_s7 ? csr_fll_win_first : fll_win_first_active;
-  wire [FIELD_W-1:0] fll_win_used = fll_commit_s7 ? csr_fll_win : fll_win_active;
-  wire [FIELD_W-1:0] fll_gain_sh_used = fll_commit_s7 ? csr_fll_gain_sh : fll_gain_sh_active;
-  wire [FIELD_W-1:0] fll_handoff_n_used = fll_commit_s7 ? csr_fll_handoff_n : fll_handoff_n_active;
-  wire [GATE_W-1:0] fll_gate_used = fll_commit_s7 ? csr_fll_gate : fll_gate_active;
-  wire [LCR_FREQ_W-1:0] fll_thresh_used = fll_commit_s7 ? csr_fll_thresh : fll_thresh_active;
-  wire [LCR_FREQ_W-1:0] fll_clamp_used = fll_commit_s7 ? csr_freq_clamp : fll_clamp_active;
+  lcr_commit_reg #(
+      .WIDTH      (CFG_W),
+      .RESET_VALUE(RST_CFG)
+  ) u_cfg_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(fll_commit_s6),
+      .shadow({csr_fll_gate, csr_fll_handoff_n, csr_fll_gain_sh, csr_fll_win, csr_fll_win_first}),
+      .active(fll_cfg_s7),
+      .used  (fll_cfg_next_s7)
+  );
+
+  lcr_commit_reg #(
+      .WIDTH      (LCR_FREQ_W),
+      .RESET_VALUE(LCR_RST_FLL_THRESH)
+  ) u_thresh_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(fll_commit_s6),
+      .shadow(csr_fll_thresh),
+      .active(fll_thresh_s7),
+      .used  (fll_thresh_next_s7)
+  );
+
+  lcr_commit_reg #(
+      .WIDTH      (LCR_FREQ_W),
+      .RESET_VALUE(LCR_RST_FREQ_CLAMP)
+  ) u_clamp_commit (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .commit(fll_commit_s6),
+      .shadow(csr_freq_clamp),
+      .active(fll_clamp_s7),
+      .used  (fll_clamp_next_s7)
+  );
+
+  wire [FIELD_W-1:0] fll_win_first_s7 = fll_cfg_s7[LCR_FLL_WIN_FIRST_LSB+:FIELD_W];
+  wire [FIELD_W-1:0] fll_win_s7 = fll_cfg_s7[LCR_FLL_WIN_LSB+:FIELD_W];
+  wire [FIELD_W-1:0] fll_handoff_n_s7 = fll_cfg_s7[LCR_FLL_HANDOFF_N_LSB+:FIELD_W];
+  wire [FIELD_W-1:0] fll_gain_sh_next_s7 = fll_cfg_next_s7[LCR_FLL_GAIN_SH_LSB+:FIELD_W];
+  wire [GATE_W-1:0] fll_gate_next_s7 = fll_cfg_next_s7[LCR_FLL_GATE_LSB+:GATE_W];
 
   // loop state
   wire fll_idle = (pll_state == LCR_ST_IDLE);
@@ -263,7 +297,7 @@ module lcr_fll (
   wire fll_first_window = fll_first || pll_fll_restart;
 
   // A window is 2^W / N slots, at least one.
-  wire [FIELD_W:0] fll_win_bits = {1'b0, fll_first_window ? fll_win_first_used : fll_win_used};
+  wire [FIELD_W:0] fll_win_bits = {1'b0, fll_first_window ? fll_win_first_s7 : fll_win_s7};
   wire [FIELD_W:0] fll_win_excess = fll_win_bits - LANE_BITS_FIELD;
   wire [COUNT_W-1:0] fll_window_slots =
       (fll_win_bits > LANE_BITS_FIELD) ? (ONE_SLOT << fll_win_excess) : ONE_SLOT;
@@ -274,12 +308,27 @@ module lcr_fll (
   wire [COUNT_W-1:0] fll_count_next = fll_fresh ? ONE_SLOT : fll_count + 1'b1;
   wire fll_close = fll_accumulate && (fll_count_next >= fll_window_slots);
 
-  wire signed [LCR_FLL_ACC_W-1:0] fll_zr_base = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zr;
-  wire signed [LCR_FLL_ACC_W-1:0] fll_zi_base = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zi;
-  wire signed [LCR_FLL_ACC_W-1:0] fll_zm_base = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zm;
-  wire signed [LCR_FLL_ACC_W-1:0] fll_re_slot = {{(LCR_FLL_ACC_W - BSUM_W) {1'b0}}, fll_re_s7};
-  wire signed [LCR_FLL_ACC_W-1:0] fll_im_slot = {{(LCR_FLL_ACC_W - BSUM_W) {1'b0}}, fll_im_s7};
-  wire signed [LCR_FLL_ACC_W-1:0] fll_sum_slot = {{(LCR_FLL_ACC_W - BSUM_W) {1'b0}}, fll_sum_s7};
+  // window sums
+  reg signed [LCR_FLL_ACC_W-1:0] fll_zr_slot;
+  reg signed [LCR_FLL_ACC_W-1:0] fll_zi_slot;
+  reg signed [LCR_FLL_ACC_W-1:0] fll_zm_slot;
+  reg signed [LCR_FLL_ACC_W-1:0] fll_re_group;
+  reg signed [LCR_FLL_ACC_W-1:0] fll_im_group;
+  reg signed [LCR_FLL_ACC_W-1:0] fll_sum_group;
+
+  always @(*) begin
+    fll_zr_slot = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zr;
+    fll_zi_slot = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zi;
+    fll_zm_slot = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zm;
+    for (part = 0; part < GROUPS; part = part + 1) begin
+      fll_re_group  = {{(LCR_FLL_ACC_W - GROUP_W) {1'b0}}, fll_re_s7[part*GROUP_W+:GROUP_W]};
+      fll_im_group  = {{(LCR_FLL_ACC_W - GROUP_W) {1'b0}}, fll_im_s7[part*GROUP_W+:GROUP_W]};
+      fll_sum_group = {{(LCR_FLL_ACC_W - GROUP_W) {1'b0}}, fll_sum_s7[part*GROUP_W+:GROUP_W]};
+      fll_zr_slot   = fll_zr_slot + fll_re_group - fll_im_group;
+      fll_zi_slot   = fll_zi_slot + fll_sum_group - fll_re_group - fll_im_group;
+      fll_zm_slot   = fll_zm_slot + fll_re_group + fll_im_group;
+    end
+  end
 
   // The window sums stay in place while the window is solved, because no slot is added
   // until the solve and the guard after it are over.
@@ -295,9 +344,9 @@ module lcr_fll (
       fll_zm    <= {LCR_FLL_ACC_W{1'b0}};
       fll_count <= {COUNT_W{1'b0}};
     end else if (fll_accumulate) begin
-      fll_zr    <= fll_zr_base + fll_re_slot - fll_im_slot;
-      fll_zi    <= fll_zi_base + fll_sum_slot - fll_re_slot - fll_im_slot;
-      fll_zm    <= fll_zm_base + fll_re_slot + fll_im_slot;
+      fll_zr    <= fll_zr_slot;
+      fll_zi    <= fll_zi_slot;
+      fll_zm    <= fll_zm_slot;
       fll_count <= fll_close ? {COUNT_W{1'b0}} : fll_count_next;
     end else if (pll_fll_restart) begin
       fll_zr    <= {LCR_FLL_ACC_W{1'b0}};
@@ -328,6 +377,7 @@ module lcr_fll (
   // The solve clock counts from the edge that closed the window. The estimate is written
   // at the edge after DUE_CLOCK, and slots are added again from the edge after LAST_CLOCK.
   wire fll_due = fll_solving && (fll_solve_clock == DUE_CLOCK);
+  wire fll_prep = fll_solving && (fll_solve_clock == PREP_CLOCK);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +398,22 @@ module lcr_fll (
     end
   end
 
+  // magnitudes
+  // The solver's shift and the coherence gate both start from |ZR| and |ZI|, taken in
+  // the first solve clock.
+  reg [LCR_FLL_ACC_W-1:0] fll_zr_mag;
+  reg [LCR_FLL_ACC_W-1:0] fll_zi_mag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fll_zr_mag <= {LCR_FLL_ACC_W{1'b0}};
+      fll_zi_mag <= {LCR_FLL_ACC_W{1'b0}};
+    end else if (fll_solving && fll_solve_clock == MAG_CLOCK) begin
+      fll_zr_mag <= fll_zr[LCR_FLL_ACC_W-1] ? -fll_zr : fll_zr;
+      fll_zi_mag <= fll_zi[LCR_FLL_ACC_W-1] ? -fll_zi : fll_zi;
+    end
+  end
+
   wire [LCR_FLL_ANGLE_W-1:0] fll_angle;
 
   lcr_fll_cordic u_cordic (
@@ -357,37 +423,56 @@ module lcr_fll (
       .fll_solve_clock(fll_solve_clock),
       .fll_zr         (fll_zr),
       .fll_zi         (fll_zi),
+      .fll_mag_any    (fll_zr_mag | fll_zi_mag),
       .fll_angle      (fll_angle)
   );
 
   // coherence
-  wire [LCR_FLL_ACC_W-1:0] fll_zr_mag = fll_zr[LCR_FLL_ACC_W-1] ? -fll_zr : fll_zr;
-  wire [LCR_FLL_ACC_W-1:0] fll_zi_mag = fll_zi[LCR_FLL_ACC_W-1] ? -fll_zi : fll_zi;
   reg [MAG_W-1:0] fll_mag_sum;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fll_mag_sum <= {MAG_W{1'b0}};
-    end else if (fll_solving && fll_solve_clock == {TIMER_W{1'b0}}) begin
+    end else if (fll_solving && fll_solve_clock == SUM_CLOCK) begin
       fll_mag_sum <= {1'b0, fll_zr_mag} + {1'b0, fll_zi_mag};
     end
   end
 
   // ZM is a sum of squares, so it is read as unsigned.
-  wire [GATE_PROD_W-1:0] fll_gate_level = fll_gate_used * fll_zm;
-  wire fll_coherent = {fll_mag_sum, {GATE_W{1'b0}}} >= {1'b0, fll_gate_level};
+  wire [GATE_PROD_W-1:0] fll_gate_level = fll_gate_next_s7 * fll_zm;
+  wire fll_coherent_next = {fll_mag_sum, {GATE_W{1'b0}}} >= {1'b0, fll_gate_level};
 
   // estimate and step
+  // The clock before the update prepares the gate, the threshold compare and the step
+  // with the settings that the update clock will see.
   wire signed [LCR_FREQ_W-1:0] fll_est = {fll_angle, {EST_SHIFT{1'b0}}};
   wire [LCR_FREQ_W-1:0] fll_est_mag = fll_est[LCR_FREQ_W-1] ? -fll_est : fll_est;
-  wire fll_near = fll_est_mag < fll_thresh_used;
-  wire [FIELD_W-1:0] fll_gain = fll_solve_first ? {FIELD_W{1'b0}} : fll_gain_sh_used;
+  wire fll_near_next = fll_est_mag < fll_thresh_next_s7;
+  wire [FIELD_W-1:0] fll_gain = fll_solve_first ? {FIELD_W{1'b0}} : fll_gain_sh_next_s7;
 
   // rnd(est, g) is floor(est / 2^g) plus bit g - 1 of est. One spare bit below est
   // gives both from a single shift, and the bit enters the f_fll sum as a carry.
   wire signed [STEP_PRE_W-1:0] fll_step_pre = $signed({fll_est, 1'b0}) >>> fll_gain;
-  wire signed [LCR_FREQ_W-1:0] fll_step_floor = fll_step_pre[STEP_PRE_W-1:1];
-  wire fll_step_up = fll_step_pre[0];
+
+  reg fll_coherent;
+  reg fll_near;
+  reg signed [LCR_FREQ_W-1:0] fll_step_floor;
+  reg fll_step_up;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fll_coherent   <= 1'b0;
+      fll_near       <= 1'b0;
+      fll_step_floor <= {LCR_FREQ_W{1'b0}};
+      fll_step_up    <= 1'b0;
+    end else if (fll_prep) begin
+      fll_coherent   <= fll_coherent_next;
+      fll_near       <= fll_near_next;
+      fll_step_floor <= fll_step_pre[STEP_PRE_W-1:1];
+      fll_step_up    <= fll_step_pre[0];
+    end
+  end
+
   wire [LCR_FREQ_W-1:0] fll_step = fll_step_floor + {{(LCR_FREQ_W - 1) {1'b0}}, fll_step_up};
 
   // clamp
@@ -399,7 +484,7 @@ module lcr_fll (
   wire signed [SUM_W-1:0] fll_nu_hi = {
     {(SUM_W - LCR_FREQ_W) {pll_nu[LCR_NU_W-1]}}, pll_nu[LCR_NU_W-1:NU_HI_LSB]
   };
-  wire signed [SUM_W-1:0] fll_limit = $signed({2'b00, fll_clamp_used});
+  wire signed [SUM_W-1:0] fll_limit = $signed({2'b00, fll_clamp_s7});
   wire signed [SUM_W-1:0] fll_f_high = fll_limit - fll_nu_hi;
   wire signed [SUM_W-1:0] fll_f_low = -fll_limit - fll_nu_hi;
 
@@ -416,7 +501,7 @@ module lcr_fll (
   wire [FIELD_W-1:0] fll_handoff_count_next =
       !fll_near ? {FIELD_W{1'b0}} :
       (fll_handoff_count == HANDOFF_COUNT_MAX) ? HANDOFF_COUNT_MAX : fll_handoff_count + 1'b1;
-  wire fll_handoff = fll_counted && (fll_handoff_count_next >= fll_handoff_n_used);
+  wire fll_handoff = fll_counted && (fll_handoff_count_next >= fll_handoff_n_s7);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,8 +1,8 @@
 // Vectoring CORDIC of the FLL. It finds the angle of the window sum ZR + j ZI in 18
 // clocks, following the solve clock count that lcr_fll starts when a window closes. The
-// first clock finds the normalising shift, the second scales the sums and folds them
-// into the right half-plane, and one rotation per clock follows. The angle then holds
-// until the next window is solved.
+// second clock finds the normalising shift from the magnitudes that lcr_fll takes in the
+// first, the third scales the sums and folds them into the right half-plane, and one
+// rotation per clock follows. The angle then holds until the next window is solved.
 
 module lcr_fll_cordic (
     clk,
@@ -11,6 +11,7 @@ module lcr_fll_cordic (
     fll_solve_clock,
     fll_zr,
     fll_zi,
+    fll_mag_any,
     fll_angle
 );
 
@@ -24,18 +25,20 @@ module lcr_fll_cordic (
   localparam integer KEEP_BITS = 20;
   localparam integer SHIFT_W = 5;
   localparam integer BITS_W = 6;
-  localparam integer FIRST_ROTATION = 2;
+  localparam integer FIRST_ROTATION = 3;
   localparam integer W = LCR_FLL_CORDIC_W;
   localparam integer A = LCR_FLL_ANGLE_W;
 
-  localparam integer LAST_ROTATION = FIRST_ROTATION + LCR_FLL_CORDIC_STEPS - 1;
+  localparam integer LAST_ROTATION = FIRST_ROTATION + LCR_FLL_CORDIC_STEPS - 2;
+  localparam integer LAST_STEP = LCR_FLL_CORDIC_STEPS - 1;
 
-  localparam [CLOCK_W-1:0] CLOCK_SHIFT = 0;
-  localparam [CLOCK_W-1:0] CLOCK_LOAD = 1;
+  localparam [CLOCK_W-1:0] CLOCK_SHIFT = 1;
+  localparam [CLOCK_W-1:0] CLOCK_LOAD = 2;
   localparam [CLOCK_W-1:0] CLOCK_FIRST = FIRST_ROTATION[CLOCK_W-1:0];
   localparam [CLOCK_W-1:0] CLOCK_LAST = LAST_ROTATION[CLOCK_W-1:0];
   localparam [BITS_W-1:0] KEEP = KEEP_BITS[BITS_W-1:0];
   localparam signed [A-1:0] HALF_TURN = 1 << (A - 2);
+  localparam [STEP_W-1:0] LAST_STEP_INDEX = LAST_STEP[STEP_W-1:0];
 
   input clk;
   input rst_n;
@@ -43,6 +46,7 @@ module lcr_fll_cordic (
   input [CLOCK_W-1:0] fll_solve_clock;
   input [LCR_FLL_ACC_W-1:0] fll_zr;
   input [LCR_FLL_ACC_W-1:0] fll_zi;
+  input [LCR_FLL_ACC_W-1:0] fll_mag_any;
   output reg [A-1:0] fll_angle;
 
   integer bit_index;
@@ -74,9 +78,6 @@ module lcr_fll_cordic (
 
   // normalising shift
   // bits(max(|ZR|, |ZI|)) is the leading one of |ZR| | |ZI|, which needs no compare.
-  wire [LCR_FLL_ACC_W-1:0] fll_zr_mag = fll_zr[LCR_FLL_ACC_W-1] ? -fll_zr : fll_zr;
-  wire [LCR_FLL_ACC_W-1:0] fll_zi_mag = fll_zi[LCR_FLL_ACC_W-1] ? -fll_zi : fll_zi;
-  wire [LCR_FLL_ACC_W-1:0] fll_mag_any = fll_zr_mag | fll_zi_mag;
   reg [BITS_W-1:0] fll_mag_bits;
 
   always @(*) begin
@@ -113,15 +114,25 @@ module lcr_fll_cordic (
   wire signed [A-1:0] fll_fold_angle = fll_y_scaled[W-1] ? -HALF_TURN : HALF_TURN;
 
   // rotations
+  // The last step only needs the sign of y after the one before it, so both share the
+  // last rotation clock and the angle is ready a clock earlier.
   reg signed [W-1:0] fll_x;
   reg signed [W-1:0] fll_y;
   wire [STEP_W-1:0] fll_step = fll_solve_clock[STEP_W-1:0] - CLOCK_FIRST[STEP_W-1:0];
   wire signed [W-1:0] fll_x_part = fll_x >>> fll_step;
   wire signed [W-1:0] fll_y_part = fll_y >>> fll_step;
   wire [A-1:0] fll_atan = atan_step(fll_step);
+  wire [A-1:0] fll_atan_last = atan_step(LAST_STEP_INDEX);
   wire fll_y_neg = fll_y[W-1];
   wire fll_rotating = fll_solving && (fll_solve_clock >= CLOCK_FIRST) &&
       (fll_solve_clock <= CLOCK_LAST);
+  wire fll_last = (fll_solve_clock == CLOCK_LAST);
+
+  wire signed [W-1:0] fll_x_next = fll_y_neg ? fll_x - fll_y_part : fll_x + fll_y_part;
+  wire signed [W-1:0] fll_y_next = fll_y_neg ? fll_y + fll_x_part : fll_y - fll_x_part;
+  wire [A-1:0] fll_angle_next = fll_y_neg ? fll_angle - fll_atan : fll_angle + fll_atan;
+  wire [A-1:0] fll_angle_down = fll_angle_next - fll_atan_last;
+  wire [A-1:0] fll_angle_up = fll_angle_next + fll_atan_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,14 +144,14 @@ module lcr_fll_cordic (
       fll_y     <= fll_fold ? -fll_y_scaled : fll_y_scaled;
       fll_angle <= fll_fold ? fll_fold_angle : {A{1'b0}};
     end else if (fll_rotating) begin
-      if (fll_y_neg) begin
-        fll_x     <= fll_x - fll_y_part;
-        fll_y     <= fll_y + fll_x_part;
-        fll_angle <= fll_angle - fll_atan;
+      fll_x <= fll_x_next;
+      fll_y <= fll_y_next;
+      if (!fll_last) begin
+        fll_angle <= fll_angle_next;
+      end else if (fll_y_next[W-1]) begin
+        fll_angle <= fll_angle_down;
       end else begin
-        fll_x     <= fll_x + fll_y_part;
-        fll_y     <= fll_y - fll_x_part;
-        fll_angle <= fll_angle + fll_atan;
+        fll_angle <= fll_angle_up;
       end
     end
   end

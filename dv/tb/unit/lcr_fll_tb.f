@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/lcr_commit_reg.v
 rtl/lcr_fll_pair.v
 rtl/lcr_fll_cordic.v
 rtl/lcr_fll.v
