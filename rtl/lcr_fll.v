@@ -41,7 +41,6 @@ module lcr_fll (
   localparam integer GATE_W = 8;
   localparam integer CFG_W = 4 * FIELD_W + GATE_W;
   localparam integer RED_W = 2 * LCR_FLL_SMP_W;
-  localparam integer PAIR2_W = 2 * LCR_FLL_PAIR_W;
   localparam integer SQUARE_W = 2 * LCR_FLL_PAIR_W - 3;
   localparam integer LANE_BITS = $clog2(LANES);
   localparam integer GROUP_BITS = (LANE_BITS < 3) ? LANE_BITS : 3;
@@ -131,11 +130,6 @@ module lcr_fll (
   wire [LANES*SQUARE_W-1:0] fll_sum_sq;
   reg [RED_W-1:0] fll_tail_s6;
 
-  // The edge-7 sums take the squares, so the pair products stay inside the lanes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LANES*PAIR2_W-1:0] fll_pair_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   genvar pair;
   generate
     for (pair = 0; pair < LANES; pair = pair + 1) begin : g_pair
@@ -147,7 +141,6 @@ module lcr_fll (
             .fll_pred        (fll_tail_s6),
             .fll_pred_counted(fll_valid_s6),
             .fll_reduced     (fll_reduced[0+:RED_W]),
-            .fll_pair_s6     (fll_pair_s6[0+:PAIR2_W]),
             .fll_re_sq       (fll_re_sq[0+:SQUARE_W]),
             .fll_im_sq       (fll_im_sq[0+:SQUARE_W]),
             .fll_sum_sq      (fll_sum_sq[0+:SQUARE_W])
@@ -160,7 +153,6 @@ module lcr_fll (
             .fll_pred        (fll_reduced[(pair-1)*RED_W+:RED_W]),
             .fll_pred_counted(1'b1),
             .fll_reduced     (fll_reduced[pair*RED_W+:RED_W]),
-            .fll_pair_s6     (fll_pair_s6[pair*PAIR2_W+:PAIR2_W]),
             .fll_re_sq       (fll_re_sq[pair*SQUARE_W+:SQUARE_W]),
             .fll_im_sq       (fll_im_sq[pair*SQUARE_W+:SQUARE_W]),
             .fll_sum_sq      (fll_sum_sq[pair*SQUARE_W+:SQUARE_W])

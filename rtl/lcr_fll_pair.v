@@ -7,7 +7,6 @@ module lcr_fll_pair (
     fll_pred,
     fll_pred_counted,
     fll_reduced,
-    fll_pair_s6,
     fll_re_sq,
     fll_im_sq,
     fll_sum_sq
@@ -21,7 +20,7 @@ module lcr_fll_pair (
   localparam integer RED_W = 2 * LCR_FLL_SMP_W;
   localparam integer ROUND_W = LCR_SMP_W - 3;
   localparam integer PROD_W = 2 * LCR_FLL_SMP_W;
-  localparam integer PAIR2_W = 2 * LCR_FLL_PAIR_W;
+  localparam integer PART_W = LCR_FLL_PAIR_W - 1;
   localparam integer SQUARE_W = 2 * LCR_FLL_PAIR_W - 3;
 
   localparam signed [LCR_SMP_W-1:0] SMP_HALF = 8;
@@ -34,7 +33,6 @@ module lcr_fll_pair (
   input [RED_W-1:0] fll_pred;
   input fll_pred_counted;
   output [RED_W-1:0] fll_reduced;
-  output reg [PAIR2_W-1:0] fll_pair_s6;
   output [SQUARE_W-1:0] fll_re_sq;
   output [SQUARE_W-1:0] fll_im_sq;
   output [SQUARE_W-1:0] fll_sum_sq;
@@ -69,35 +67,39 @@ module lcr_fll_pair (
   assign fll_reduced = {fll_q, fll_i};
 
   // pair product r_k conj(r_(k-1))
+  // Over every pair of reduced samples Re u lies within -1984..2048 and Im u and
+  // Re u + Im u within -2048..2047 after a change of sign, so the lane keeps -Re u and
+  // Im u in 12 bits each and squares them exactly with narrower operands.
   wire signed [PROD_W-1:0] fll_ii = fll_i * fll_pred_i;
   wire signed [PROD_W-1:0] fll_qq = fll_q * fll_pred_q;
   wire signed [PROD_W-1:0] fll_qi = fll_q * fll_pred_i;
   wire signed [PROD_W-1:0] fll_iq = fll_i * fll_pred_q;
 
-  wire signed [LCR_FLL_PAIR_W-1:0] fll_re = fll_ii + fll_qq;
-  wire signed [LCR_FLL_PAIR_W-1:0] fll_im = fll_qi - fll_iq;
+  wire signed [PART_W-1:0] fll_re_neg = -fll_ii - fll_qq;
+  wire signed [PART_W-1:0] fll_im = fll_qi - fll_iq;
 
   // A lane-0 pair whose predecessor slot was invalid is zeroed, which takes it out of
   // all three block sums.
+  reg signed  [PART_W-1:0] fll_re_neg_s6;
+  reg signed  [PART_W-1:0] fll_im_s6;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fll_pair_s6 <= {PAIR2_W{1'b0}};
+      fll_re_neg_s6 <= {PART_W{1'b0}};
+      fll_im_s6     <= {PART_W{1'b0}};
     end else begin
-      fll_pair_s6 <= fll_pred_counted ? {fll_im, fll_re} : {PAIR2_W{1'b0}};
+      fll_re_neg_s6 <= fll_pred_counted ? fll_re_neg : {PART_W{1'b0}};
+      fll_im_s6     <= fll_pred_counted ? fll_im : {PART_W{1'b0}};
     end
   end
 
   // squares for the edge-7 sums
-  // Over every pair of reduced samples the parts stay within -1984..2048 and +-2016 and
-  // their sum within -2047..2048, so each square fits 23 bits unsigned.
-  wire signed [  LCR_FLL_PAIR_W-1:0] fll_re_s6 = fll_pair_s6[LCR_FLL_PAIR_W-1:0];
-  wire signed [  LCR_FLL_PAIR_W-1:0] fll_im_s6 = fll_pair_s6[PAIR2_W-1:LCR_FLL_PAIR_W];
-  wire signed [  LCR_FLL_PAIR_W-1:0] fll_sum_s6 = fll_re_s6 + fll_im_s6;
+  wire signed [  PART_W-1:0] fll_sum_neg_s6 = fll_re_neg_s6 - fll_im_s6;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [2*LCR_FLL_PAIR_W-1:0] fll_re_full = fll_re_s6 * fll_re_s6;
-  wire signed [2*LCR_FLL_PAIR_W-1:0] fll_im_full = fll_im_s6 * fll_im_s6;
-  wire signed [2*LCR_FLL_PAIR_W-1:0] fll_sum_full = fll_sum_s6 * fll_sum_s6;
+  wire signed [2*PART_W-1:0] fll_re_full = fll_re_neg_s6 * fll_re_neg_s6;
+  wire signed [2*PART_W-1:0] fll_im_full = fll_im_s6 * fll_im_s6;
+  wire signed [2*PART_W-1:0] fll_sum_full = fll_sum_neg_s6 * fll_sum_neg_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign fll_re_sq  = fll_re_full[SQUARE_W-1:0];
