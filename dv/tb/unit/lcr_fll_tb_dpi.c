@@ -25,6 +25,8 @@ extern "C" {
 #define STAT_OFFSETS 8
 #define SETTLE_CLOCKS 8
 #define COMMIT_CLOCK 2
+#define COMMIT_FLIGHT 8
+#define COMMIT_PER_MILLE 8
 #define QUEUE 4
 #define TAIL_CLOCKS 4
 #define MAX_REPORTS 10
@@ -127,6 +129,8 @@ typedef struct {
     int64_t nu;
     int prev_valid;
     int valid_percent;
+    int commit_wait;
+    int commit_quiet;
 
     /* results */
     int cycle;
@@ -147,6 +151,9 @@ typedef struct {
     long discarded;
     long holdovers;
     long gaps;
+    long commits;
+    long commits_in_solve;
+    long commits_at_update;
     int control_segments;
 } bench_t;
 
@@ -238,36 +245,43 @@ static void plan_gate(int windows)
     }
 }
 
+/* FLL_CFG, FLL_THRESH and FREQ_CLAMP of a control segment or of a commit in its run */
+static void draw_settings(uint32_t *fll_cfg, uint32_t *thresh, uint32_t *clamp)
+{
+    int win = 5 + (int)draw(10);
+    int win_first = draw(3) ? 5 + (int)draw(10) : win;
+    int gain_sh = draw(4) ? (int)draw(4) : (int)draw(16);
+    int handoff_n = draw(5) ? (int)draw(4) : (int)draw(16);
+    int gate = draw(3) ? DEFAULT_GATE : (int)draw(256);
+
+    *fll_cfg = fll_config(win_first, win, gain_sh, handoff_n, gate);
+    /* a wide threshold lets open-loop windows hand off */
+    *thresh = draw(2) ? (uint32_t)draw(1u << 28) : lcr_fx_cfg_reset[LCR_FX_CFG_FLL_THRESH];
+    switch (draw(4)) {
+    case 0:
+        *clamp = (uint32_t)draw(1u << 25);
+        break;
+    case 1:
+        *clamp = 0x7FFFFFFFu - (uint32_t)draw(1u << 20);
+        break;
+    default:
+        *clamp = lcr_fx_cfg_reset[LCR_FX_CFG_FREQ_CLAMP];
+        break;
+    }
+}
+
 static void plan_control(int count, int clocks)
 {
     static const double snr_choice[] = {30.0, 10.0, 10.0, 3.0, 0.0};
 
     for (int k = 0; k < count; k++) {
         segment_t *s = add_segment();
-        int win = 5 + (int)draw(10);
-        int win_first = draw(3) ? 5 + (int)draw(10) : win;
-        int gain_sh = draw(4) ? (int)draw(4) : (int)draw(16);
-        int handoff_n = draw(5) ? (int)draw(4) : (int)draw(16);
-        int gate = draw(3) ? DEFAULT_GATE : (int)draw(256);
 
         s->kind = SEGMENT_CONTROL;
+        draw_settings(&s->fll_cfg, &s->thresh, &s->clamp);
         s->esn0_db = snr_choice[draw(5)];
         s->offset_hz = draw(3) ? (lcr_rng_uniform(&bench.rng) - 0.5) * 600e6
                                : (lcr_rng_uniform(&bench.rng) - 0.5) * 4e6;
-        s->fll_cfg = fll_config(win_first, win, gain_sh, handoff_n, gate);
-        /* a wide threshold lets open-loop windows hand off */
-        s->thresh = draw(2) ? (uint32_t)draw(1u << 28) : lcr_fx_cfg_reset[LCR_FX_CFG_FLL_THRESH];
-        switch (draw(4)) {
-        case 0:
-            s->clamp = (uint32_t)draw(1u << 25);
-            break;
-        case 1:
-            s->clamp = 0x7FFFFFFFu - (uint32_t)draw(1u << 20);
-            break;
-        default:
-            s->clamp = lcr_fx_cfg_reset[LCR_FX_CFG_FREQ_CLAMP];
-            break;
-        }
         s->clocks = clocks;
     }
 }
@@ -434,11 +448,33 @@ static void drive_control(const lcr_fx_state_t *cur)
         bench.nu = loop_nu(bench.nu, cur->fll.f_fll, in->clamp);
 }
 
+/* New settings in a control run, COMMIT two clocks later, and no shadow write while the
+   commit is in flight, as the CSR holds them */
+static void drive_commit(void)
+{
+    stimulus_t *in = &bench.in;
+
+    if (bench.commit_wait > 0) {
+        if (--bench.commit_wait == 0) {
+            in->commit = 1;
+            bench.commit_quiet = COMMIT_FLIGHT;
+            bench.commits++;
+        }
+    } else if (bench.commit_quiet > 0) {
+        bench.commit_quiet--;
+    } else if (chance_per_mille(COMMIT_PER_MILLE)) {
+        draw_settings(&in->fll_cfg, &in->thresh, &in->clamp);
+        bench.commit_wait = COMMIT_CLOCK;
+    }
+}
+
 static void start_segment(void)
 {
     const segment_t *s = &bench.segment[bench.index];
 
     bench.clock_in_segment = 0;
+    bench.commit_wait = 0;
+    bench.commit_quiet = 0;
     bench.due_count = 0;
     bench.tail_left = TAIL_CLOCKS;
     bench.settle_left = SETTLE_CLOCKS;
@@ -492,6 +528,7 @@ static void draw_cycle(void)
             }
         } else if (s->kind == SEGMENT_CONTROL) {
             drive_control(cur);
+            drive_commit();
         } else {
             drive_fll_only(cur);
         }
@@ -638,11 +675,20 @@ static void model_clock(void)
 
     bench.next.fll = cur->fll;
     lcr_fx_fll_clock(fx, &bench.next);
+    if (cur->fll.s7.commit && bench.index < bench.segments
+        && bench.segment[bench.index].kind == SEGMENT_CONTROL && bench.settle_left == 0) {
+        if (cur->fll.phase == LCR_FX_FLL_SOLVE)
+            bench.commits_in_solve++;
+        if (cur->fll.phase == LCR_FX_FLL_SOLVE
+            && cur->fll.since_full + 1 == LCR_FX_FLL_SOLVE_CLOCKS)
+            bench.commits_at_update++;
+    }
     detector_clock(&cur->fll, &bench.next.fll, in->state == LCR_FX_ST_IDLE);
     if (bench.next.fll.update && !bench.next.fll.handoff_req) {
         int64_t nu_hi = lcr_fx_asr(in->nu, 16);
-        int32_t high = (int32_t)lcr_fx_wrap((int64_t)in->clamp - nu_hi, 32);
-        int32_t low = (int32_t)lcr_fx_wrap(-(int64_t)in->clamp - nu_hi, 32);
+        int64_t clamp = cur->fll.s7.cfg.reg[LCR_FX_CFG_FREQ_CLAMP];
+        int32_t high = (int32_t)lcr_fx_wrap(clamp - nu_hi, 32);
+        int32_t low = (int32_t)lcr_fx_wrap(-clamp - nu_hi, 32);
         if (bench.next.fll.f_fll == high || bench.next.fll.f_fll == low)
             bench.clamped++;
     }
@@ -848,6 +894,12 @@ int lcr_fll_tb_finish(int cycles)
     snprintf(name, sizeof(name), "fll_bitexact_seed%d", bench.seed);
     failed += report(bench.mismatches == 0 && bench.index >= bench.segments, name, text);
     if (bench.control_segments > 0) {
+        printf("commits in the run %ld, during a solve %ld, on an update edge %ld\n",
+               bench.commits, bench.commits_in_solve, bench.commits_at_update);
+        snprintf(name, sizeof(name), "fll_commit_coverage_seed%d", bench.seed);
+        snprintf(text, sizeof(text), "%ld commits during a solve, %ld on an update edge",
+                 bench.commits_in_solve, bench.commits_at_update);
+        failed += report(bench.commits_in_solve > 0 && bench.commits_at_update > 0, name, text);
         snprintf(name, sizeof(name), "fll_control_coverage_seed%d", bench.seed);
         snprintf(text, sizeof(text), "hand-offs, holdovers, discarded and clamped updates, "
                  "gap slots all reached");
