@@ -4,11 +4,23 @@ module lcr_fll_checker (
     input logic        clk,
     input logic        rst_n,
     input logic [ 2:0] pll_state,
+    input logic        fll_commit_s6,
+    input logic [23:0] fll_cfg_s7,
+    input logic [31:0] fll_thresh_s7,
+    input logic [31:0] fll_clamp_s7,
+    input logic [ 3:0] csr_fll_win_first,
+    input logic [ 3:0] csr_fll_win,
+    input logic [ 3:0] csr_fll_gain_sh,
+    input logic [ 3:0] csr_fll_handoff_n,
+    input logic [ 7:0] csr_fll_gate,
+    input logic [31:0] csr_fll_thresh,
+    input logic [31:0] csr_freq_clamp,
     input logic        pll_handoff_ack,
     input logic        pll_fll_restart,
     input logic        fll_valid_s7,
     input logic        fll_accumulate,
     input logic        fll_close,
+    input logic        fll_prep,
     input logic        fll_due,
     input logic [31:0] fll_f_fll,
     input logic        fll_handoff_req,
@@ -90,7 +102,19 @@ module lcr_fll_checker (
   a_close_accumulates: assert property (@(posedge clk) disable iff (!rst_n)
     fll_close |-> fll_accumulate);
 
+  // The settings load a clock ahead of the marker's s7 clock, so they must still equal
+  // the shadow values there. This holds only while the CSR keeps the shadow registers
+  // still during a commit.
+  a_settings_at_s7: assert property (@(posedge clk) disable iff (!rst_n)
+    armed && $past(fll_commit_s6) |->
+      fll_cfg_s7 == {csr_fll_gate, csr_fll_handoff_n, csr_fll_gain_sh, csr_fll_win,
+                     csr_fll_win_first} &&
+      fll_thresh_s7 == csr_fll_thresh && fll_clamp_s7 == csr_freq_clamp);
+
   // solver result 20 edges after the close
+  a_prep_before_due: assert property (@(posedge clk) disable iff (!rst_n)
+    armed && fll_due |-> $past(fll_prep));
+
   a_due_timing: assert property (@(posedge clk) disable iff (!rst_n)
     fll_due |-> guard == 5'(GuardAtDue));
 

@@ -4,3 +4,5 @@ rtl/lcr_fll_pair.v
 rtl/lcr_fll_cordic.v
 rtl/lcr_fll.v
 dv/tb/unit/lcr_fll_tb.sv
+dv/checkers/lcr_fll_checker.sv
+dv/checkers/lcr_fll_bind.sv
