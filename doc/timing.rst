@@ -97,3 +97,9 @@ depth (a 40-bit adder between two registers ends 0.02 ns inside the clock, a 24-
 at a shorter period. At 80 % of the period the old FLL stopped short at the 32-lane
 tree, while the new one met that period. Most of the registers are copies of the pair
 registers, whose bits each feed a square.
+
+In the full design (``make synth``) the change took the block from 333,496 to 327,977
+cells and from 3.69 to 3.64 mm^2, with the clock met by +0.03 ns. The latest path after
+repair is then in lcr_pll (delta to the integrator step), and the FLL's magnitude
+registers head the list of endpoints before repair, as a 40-bit negation that synthesis
+built small.
