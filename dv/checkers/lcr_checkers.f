@@ -15,7 +15,6 @@ dv/checkers/lcr_top_checker.sv
 dv/checkers/lcr_ingress_bind.sv
 dv/checkers/lcr_agc_bind.sv
 dv/checkers/lcr_doppler_bind.sv
-dv/checkers/lcr_doppler_props_bind.sv
 dv/checkers/lcr_nco_rot_bind.sv
 dv/checkers/lcr_fll_bind.sv
 dv/checkers/lcr_pll_bind.sv

@@ -1,18 +1,6 @@
-// Attach the Doppler checker to every lcr_doppler instance
+// Attach the Doppler checker and the queue properties to every lcr_doppler. Both take
+// the unit's ports under their own names.
 
-bind lcr_doppler lcr_doppler_checker u_doppler_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .ing_blk_s1  (ing_blk_s1),
-    .csr_dq_push (csr_dq_push),
-    .csr_dq_flush(csr_dq_flush),
-    .csr_dq_start(csr_dq_start),
-    .csr_dq_freq (csr_dq_freq),
-    .csr_dq_rate (csr_dq_rate),
-    .dop_f_eph   (dop_f_eph),
-    .dop_applied (dop_applied),
-    .dop_late    (dop_late),
-    .dop_count   (dop_count),
-    .dop_full    (dop_full),
-    .dop_empty   (dop_empty)
-);
+bind lcr_doppler lcr_doppler_checker u_doppler_checker (.*);
+
+bind lcr_doppler lcr_doppler_props u_doppler_props (.*);
