@@ -33,6 +33,7 @@ edge    stage                                  unit
 3       lane phases (beside the AGC)           lcr_nco_rot
 4       table lookup and products              lcr_nco_rot
 4       log2 power, gain update                lcr_agc (side path)
+5       fade detector                          lcr_agc (side path)
 5       rotated samples                        lcr_nco_rot
 6       per-lane error and sensitivity         lcr_pll
 6       decisions and symbol soft values       lcr_decide
@@ -498,12 +499,21 @@ flag as it was before the edge. A take happens at the edge where the settled reg
 rises while no reference is valid and at an edge that sees the lock-gained pulse of
 lcr_decide. The settled flag can fall and rise again in the middle of a slow fade, so a
 settle with a valid reference must not take it again, or the reference would follow the
-fade down and the fade would never be seen. The fade flag is a
-register written at edge 4, and its rising and falling edges are one-clock events
-(``agc_fade_start``, ``agc_fade_end``). The AGC restart clears the fade flag without a
-fade-end event. DEPTH and
+fade down and the fade would never be seen. The rising and falling edges of the fade
+flag are one-clock events (``agc_fade_start``, ``agc_fade_end``). The AGC restart clears
+the fade flag without a fade-end event. DEPTH and
 HYST are in the 6-fraction-bit units of ``AGC_TARGET``, so 6 dB (a factor of 4 in power)
 is a depth of 128.
+
+The rules above are written as if the detector stepped at edge 4 beside the gain loop.
+It steps one clock later, at edge 5, on registers of everything it would have taken at
+edge 4: the slot's valid flag and L, the rise of the settled register, the lock-gained
+pulse, the clear (state IDLE or the AGC restart) and the slot's fade settings. A take at
+edge 5 is a registered settled rise while no reference is valid, or a registered
+lock-gained pulse. The detector so behaves exactly as one stepping at edge 4 would, one
+clock later, and the fade flag and its events are registers written at edge 5. We split
+it off because the log2 of the block power and the two averages after it do not fit one
+clock with margin.
 
 A fade moves FLL, PLL_ACQ and TRACK to HOLDOVER, which remembers the state it came
 from. In holdover:
@@ -645,7 +655,7 @@ pll_handoff_ack             1      pll          hand-off taken (combinational)
 pll_hold                    1      pll          state is HOLDOVER
 pll_stale                   1      pll          held frequency is stale
 pll_agc_restart             1      pll          AGC restart, one clock
-agc_fade                    1      agc          fade flag (edge 4)
+agc_fade                    1      agc          fade flag (edge 5)
 agc_fade_start, _end        1      agc          fade flag edges, one clock
 ==========================  =====  ===========  ============================================
 
