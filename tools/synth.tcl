@@ -20,6 +20,10 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 
+# Every module keeps its cells for the per-unit counts, while logic is still optimised
+# across the borders as in a flat build.
+set_keep_hierarchy -all -across
+
 if {$lanes ne ""} {
   read_rtl -top $top -include rtl/include -parameter LANES=$lanes {*}$files
 } else {
@@ -34,9 +38,34 @@ synthesize -goal balanced -check
 
 file mkdir $report_dir
 report_results > $report_dir/results.txt
+report_estimate -path_count 4 > $report_dir/estimate.txt
+report_cell_usage > $report_dir/cells.txt
+report_design_area > $report_dir/area.txt
 report_worst_slack -max -digits 3 > $report_dir/wns_max.txt
-report_worst_slack -min -digits 3 > $report_dir/wns_min.txt
 report_checks -path_count 10 -group_path_count 10 -format end -digits 3 > $report_dir/paths_end.txt
 report_checks -path_count 3 -digits 3 > $report_dir/paths_full.txt
-report_design_area > $report_dir/area.txt
-write_verilog -noattr $netlist
+
+# registers of a path class, by cell name; an empty class stops the run
+proc class_cells {what patterns} {
+  set found {}
+  foreach pattern $patterns {
+    set found [concat $found [get_cells -quiet $pattern]]
+  }
+  if {[llength $found] == 0} { error "no registers found for $what ($patterns)" }
+  return $found
+}
+
+# Carrier-loop recurrence and detector path, timed before repair with ideal clocks
+set loop_delta [class_cells "the loop's delta register" {u_pll/u_loop/pll_delta*}]
+set loop_ends [class_cells "the loop's delta, dv and nu registers" \
+  {u_pll/u_loop/pll_delta* u_pll/u_loop/pll_dv* u_pll/u_loop/pll_nu*}]
+set rot_out [class_cells "the rotator output registers" {u_nco_rot/g_lane*rotator/rot_data_s5*}]
+set det_eps [class_cells "the detector error registers" {u_pll/g_lane*u_det/pll_eps_s6*}]
+
+report_checks -from $loop_delta -to $loop_ends -format end -digits 3 > $report_dir/ideal_loop.txt
+report_checks -from $rot_out -to $det_eps -format end -digits 3 > $report_dir/ideal_detector.txt
+set_false_path -from $loop_delta -to $loop_ends
+set_false_path -from $rot_out -to $det_eps
+report_checks -format end -digits 3 > $report_dir/ideal_other.txt
+
+write_netlist -flat -noattr $netlist

@@ -21,9 +21,24 @@ sim_run_xinit = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2)
 # $(call elab_check,filelist,top,logfile)
 elab_check = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches -I rtl/include -f $(1) > $(3) 2>&1
 
+# threads of a synthesis run
+SYNTH_THREADS ?= $(shell nproc)
+
 # $(call synth_run,filelist,top,sdc,netlist,report_dir,lanes)
 synth_run = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }; \
-  SYNTH_THREADS=$(shell nproc) $(SYNTHESIS) tools/synth.tcl $(2) $(1) $(3) $(4) $(5) $(6) > $(5)/synth.log 2>&1
+  SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTHESIS) tools/synth.tcl $(2) $(1) $(3) $(4) $(5) $(6) > $(5)/synth.log 2>&1
 
 # $(call synth_summary,report_dir)
 synth_summary = python3 tools/timing_summary.py $(1)
+
+# Netlist simulation with the kit's cell models. Their specify blocks are left out, so the
+# cells switch at once and the registers of a netlist start unknown.
+CELL_MODELS := $(IHP_STDCELL)/verilog/sg13g2_udp.v $(IHP_STDCELL)/verilog/sg13g2_stdcell.v
+
+# $(call sim_run_netlist,filelist,netlist,c_sources,top,seed,extra_words)
+sim_run_netlist = $(SIMULATOR) sim --timescale 1ns/1ps -nospecify -f $(1) $(2) $(addprefix -v ,$(CELL_MODELS)) $(3) \
+  --top $(4) --seed $(5) $(6)
+
+# $(call sim_run_netlist_random,filelist,netlist,c_sources,top,seed,dut_module,extra_words), from random register values
+sim_run_netlist_random = $(SIMULATOR) sim --timescale 1ns/1ps -nospecify -f $(1) $(2) $(addprefix -v ,$(CELL_MODELS)) $(3) \
+  --top $(4) --seed $(5) --two-state=random:$(5) --two-state-module $(6) $(7)
