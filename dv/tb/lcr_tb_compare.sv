@@ -297,6 +297,18 @@ module lcr_tb_compare
     return count;
   endfunction
 
+  // Control outputs must be known from the first clock after reset release, also where
+  // the model has no value for them (pready outside the access phase, pslverr and irq in
+  // the first clocks).
+  function automatic int unknown_controls();
+    if (rst_n !== 1'b1 || !$isunknown({m_axis_tvalid, m_axis_tkeep, pready, pslverr, irq}))
+      return 0;
+    differ("control outputs", "known",
+           $sformatf("tvalid %b tkeep %b pready %b pslverr %b irq %b", m_axis_tvalid,
+                     m_axis_tkeep, pready, pslverr, irq));
+    return 1;
+  endfunction
+
   always @(posedge clk) begin
     int count;
 
@@ -308,7 +320,7 @@ module lcr_tb_compare
                           s_axis_tdata, int'(m_axis_tready === 1'b1), int'(psel === 1'b1),
                           int'(penable === 1'b1), int'(pwrite === 1'b1), int'(paddr),
                           int'(pwdata), int'(pstrb), int'(pprot), int'(pps === 1'b1));
-      count = compare_ports() + compare_scalars() + compare_units();
+      count = compare_ports() + unknown_controls() + compare_scalars() + compare_units();
       if (lcr_tb_model_scalar(model, ID_ING_VALID) != 0)
         count += compare_slot(0, "ing_data_s1", SMP_W'(lcr_tb.dut.ing_data_s1));
       if (lcr_tb_model_scalar(model, ID_AGC_VALID) != 0)
