@@ -27,9 +27,15 @@ module lcr_tb;
 
   always #(CLK_PERIOD / 2) clk = ~clk;
 
-  // Design under test
+  // Design under test, the RTL or in netlist mode the synthesized netlist
 
-  lcr_top #(
+`ifdef LCR_TB_NETLIST
+  `define LCR_TB_DUT lcr_tb_netlist_dut
+`else
+  `define LCR_TB_DUT lcr_top
+`endif
+
+  `LCR_TB_DUT #(
       .LANES(LANES)
   ) dut (
       .clk          (clk),

@@ -83,6 +83,11 @@ module lcr_tb_compare
         1, 1, 1, 1, 32, 16, 32, 32, 16, 3, 1, 1, 1, 1, 1, 1, 1, 1, 1
     };
     if ($test$plusargs("NOMODEL")) enabled = 1'b0;
+`ifdef LCR_TB_NETLIST
+    $display("netlist mode: ports compared with the model every clock; unit-boundary signals",
+             " not compared and no checkers bound, as the netlist has no RTL hierarchy");
+    if (!enabled) $fatal(1, "netlist mode needs the model, which the tests are steered by");
+`endif
     if (enabled) begin
       if (lcr_tb_model_obs_count() < SCALARS)
         $fatal(1, "model observes %0d signals, the testbench compares %0d",
@@ -138,6 +143,14 @@ module lcr_tb_compare
     if (!enabled) return -1;
     foreach (UNIT_NAME[k])
       if (UNIT_NAME[k] == signal) return longint'(unsigned'(lcr_tb_model_scalar(model, unit_id[k])));
+    return -1;
+  endfunction
+
+  // value of a compared scalar as the model has it in this cycle, -1 when the model is off
+  function automatic longint model_signal(string signal);
+    if (!enabled) return -1;
+    foreach (name[k])
+      if (name[k] == signal) return longint'(unsigned'(lcr_tb_model_scalar(model, k)));
     return -1;
   endfunction
 
@@ -320,13 +333,16 @@ module lcr_tb_compare
                           s_axis_tdata, int'(m_axis_tready === 1'b1), int'(psel === 1'b1),
                           int'(penable === 1'b1), int'(pwrite === 1'b1), int'(paddr),
                           int'(pwdata), int'(pstrb), int'(pprot), int'(pps === 1'b1));
-      count = compare_ports() + unknown_controls() + compare_scalars() + compare_units();
+      count = compare_ports() + unknown_controls();
+`ifndef LCR_TB_NETLIST
+      count += compare_scalars() + compare_units();
       if (lcr_tb_model_scalar(model, ID_ING_VALID) != 0)
         count += compare_slot(0, "ing_data_s1", SMP_W'(lcr_tb.dut.ing_data_s1));
       if (lcr_tb_model_scalar(model, ID_AGC_VALID) != 0)
         count += compare_slot(1, "agc_data_s3", lcr_tb.dut.agc_data_s3);
       if (lcr_tb_model_scalar(model, ID_ROT_VALID) != 0)
         count += compare_slot(2, "rot_data_s5", lcr_tb.dut.rot_data_s5);
+`endif
       compared++;
 
       if (count > 0 && fail_cycle < 0) fail_cycle = cycle;
