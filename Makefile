@@ -21,13 +21,14 @@ include tools/tools.mk
 -include dv/formal/formal.mk
 -include dv/coverage/cov.mk
 
-.PHONY: help lint test elab synth mutants clean lint-tables lint-verilator lint-slang
+.PHONY: help lint test elab synth gls mutants clean lint-tables lint-verilator lint-slang
 
 help:
 	@echo "make lint test elab coverage formal mutants   CI checks"
 	@echo "make sim TEST=name [SEED=n DF_MHZ=x ESN0_DB=x BLT=x NSYM=n]"
 	@echo "make acquire-sweep     20-seed acquisition over +-300 MHz"
 	@echo "make synth             full-size synthesis and timing at 96 MHz"
+	@echo "make gls               smoke test on the 8-lane netlist, from random and unknown starts"
 	@echo "make model-check       double-precision loop model self-check"
 
 $(BUILD):
@@ -65,6 +66,39 @@ synth: | $(BUILD)
 	@mkdir -p $(BUILD)/synth
 	$(call synth_run,$(RTL_F),$(TOP),syn/lcr.sdc,$(BUILD)/synth/lcr_top.v,$(BUILD)/synth,) || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	$(call synth_summary,$(BUILD)/synth)
+
+# Netlist simulation: the 8-lane build is synthesized and the smoke test runs on its
+# netlist, compared with the model at the ports every clock. The first run starts the
+# registers from random values, the second from unknown ones. GLS_START picks one.
+GLS_LANES := 8
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST := $(GLS_DIR)/lcr_top.v
+GLS_SEED ?= 1
+GLS_NSYM ?= 16384
+GLS_START ?= random unknown
+GLS_FILELIST := dv/tb/lcr_tb_netlist.f
+GLS_WORDS = $(call sim_define,LCR_TB_LANES,$(GLS_LANES)) $(call sim_define,LCR_TB_NETLIST,1) \
+  +TEST=smoke +SEED=$(GLS_SEED) +NSYM=$(GLS_NSYM)
+GLS_RTL := $(shell grep -E '^[^/+#].*\.v$$' $(RTL_F)) $(wildcard rtl/include/*.vh)
+
+gls_command_random = $(call sim_run_netlist_random,$(GLS_FILELIST),$(GLS_NETLIST),$(TB_C_SOURCES),$(TB_TOP),$(GLS_SEED),$(TOP),$(GLS_WORDS))
+gls_command_unknown = $(call sim_run_netlist,$(GLS_FILELIST),$(GLS_NETLIST),$(TB_C_SOURCES),$(TB_TOP),$(GLS_SEED),$(GLS_WORDS))
+
+$(GLS_NETLIST): $(GLS_RTL) syn/lcr.sdc tools/synth.tcl | $(BUILD)
+	@mkdir -p $(GLS_DIR)
+	$(call synth_run,$(RTL_F),$(TOP),syn/lcr.sdc,$@.tmp,$(GLS_DIR),$(GLS_LANES)) || { tail -n 40 $(GLS_DIR)/synth.log; exit 1; }
+	@mv $@.tmp $@
+
+gls: $(GLS_NETLIST)
+	@failed=0; \
+	$(foreach start,$(GLS_START),\
+	  log=$(GLS_DIR)/smoke_$(start)_$(GLS_SEED).log; began=$$(date +%s); \
+	  $(gls_command_$(start)) > $$log 2>&1; status=$$?; \
+	  seconds=$$(( $$(date +%s) - began )); \
+	  if [ $$status -eq 0 ] && grep -q '^PASS' $$log; then result=passed; \
+	  else result=FAILED; failed=$$((failed + 1)); grep -E '^(FAIL|MISMATCH|ERROR)' $$log | head -n 10; fi; \
+	  echo "netlist smoke, $(GLS_LANES) lanes, seed $(GLS_SEED), $(start) start: $$result in $$seconds s, log in $$log";) \
+	[ $$failed -eq 0 ]
 
 # deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of rtl/
 mutants: | $(BUILD)
