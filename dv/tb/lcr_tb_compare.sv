@@ -43,6 +43,7 @@ module lcr_tb_compare
   chandle model;
   longint fail_cycle = -1;
   longint compared;
+  longint first_beat_cycle = -1;
 
   string name[SCALARS];
   int width[SCALARS];
@@ -344,6 +345,14 @@ module lcr_tb_compare
         count += compare_slot(2, "rot_data_s5", lcr_tb.dut.rot_data_s5);
 `endif
       compared++;
+`ifdef LCR_TB_NETLIST
+      if (rst_n !== 1'b1) first_beat_cycle = -1;
+      else if (first_beat_cycle < 0 && m_axis_tvalid === 1'b1) begin
+        first_beat_cycle = cycle;
+        $display("first output beat after reset at cycle %0d, %s the model", cycle,
+                 count == 0 ? "equal to" : "differing from");
+      end
+`endif
 
       if (count > 0 && fail_cycle < 0) fail_cycle = cycle;
       if (fail_cycle >= 0 && cycle >= fail_cycle + longint'(CONTEXT_CYCLES)) begin
