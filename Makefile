@@ -95,9 +95,10 @@ gls: $(GLS_NETLIST)
 	  log=$(GLS_DIR)/smoke_$(start)_$(GLS_SEED).log; began=$$(date +%s); \
 	  $(gls_command_$(start)) > $$log 2>&1; status=$$?; \
 	  seconds=$$(( $$(date +%s) - began )); \
-	  if [ $$status -eq 0 ] && grep -q '^PASS' $$log; then result=passed; \
+	  first=$$(grep -m1 '^first output beat after reset' $$log); \
+	  if [ $$status -eq 0 ] && grep -q '^PASS' $$log && echo "$$first" | grep -q 'equal to'; then result=passed; \
 	  else result=FAILED; failed=$$((failed + 1)); grep -E '^(FAIL|MISMATCH|ERROR)' $$log | head -n 10; fi; \
-	  echo "netlist smoke, $(GLS_LANES) lanes, seed $(GLS_SEED), $(start) start: $$result in $$seconds s, log in $$log";) \
+	  echo "netlist smoke, $(GLS_LANES) lanes, seed $(GLS_SEED), $(start) start: $$result in $$seconds s, $${first:-no output beat}, log in $$log";) \
 	[ $$failed -eq 0 ]
 
 # deliberate one-line faults from dv/mutants/mutants.tsv, each run on a copy of rtl/
