@@ -45,22 +45,36 @@ report_worst_slack -max -digits 3 > $report_dir/wns_max.txt
 report_checks -path_count 10 -group_path_count 10 -format end -digits 3 > $report_dir/paths_end.txt
 report_checks -path_count 3 -digits 3 > $report_dir/paths_full.txt
 
-# registers of a path class, by cell name; an empty class stops the run
-proc class_cells {what patterns} {
-  set found {}
-  foreach pattern $patterns {
-    set found [concat $found [get_cells -quiet $pattern]]
+# Registers of a path class by cell name. A kept module is entered by a slash and a
+# flattened one by a dot, so each | of a name is tried both ways; an empty class stops
+# the run.
+proc separator_forms {name} {
+  set at [string first | $name]
+  if {$at < 0} { return [list $name] }
+  set forms {}
+  foreach sep {/ .} {
+    lappend forms {*}[separator_forms [string replace $name $at $at $sep]]
   }
-  if {[llength $found] == 0} { error "no registers found for $what ($patterns)" }
-  return $found
+  return $forms
+}
+
+proc class_cells {what names} {
+  set found {}
+  foreach name $names {
+    foreach pattern [separator_forms $name] {
+      set found [concat $found [get_cells -quiet $pattern]]
+    }
+  }
+  if {[llength $found] == 0} { error "no registers found for $what ($names)" }
+  return [lsort -unique $found]
 }
 
 # Carrier-loop recurrence and detector path, timed before repair with ideal clocks
-set loop_delta [class_cells "the loop's delta register" {u_pll/u_loop/pll_delta*}]
+set loop_delta [class_cells "the loop's delta register" {u_pll|u_loop|pll_delta*}]
 set loop_ends [class_cells "the loop's delta, dv and nu registers" \
-  {u_pll/u_loop/pll_delta* u_pll/u_loop/pll_dv* u_pll/u_loop/pll_nu*}]
-set rot_out [class_cells "the rotator output registers" {u_nco_rot/g_lane*rotator/rot_data_s5*}]
-set det_eps [class_cells "the detector error registers" {u_pll/g_lane*u_det/pll_eps_s6*}]
+  {u_pll|u_loop|pll_delta* u_pll|u_loop|pll_dv* u_pll|u_loop|pll_nu*}]
+set rot_out [class_cells "the rotator output registers" {u_nco_rot|g_lane*rotator|rot_data_s5*}]
+set det_eps [class_cells "the detector error registers" {u_pll|g_lane*u_det|pll_eps_s6*}]
 
 report_checks -from $loop_delta -to $loop_ends -format end -digits 3 > $report_dir/ideal_loop.txt
 report_checks -from $rot_out -to $det_eps -format end -digits 3 > $report_dir/ideal_detector.txt

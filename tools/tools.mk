@@ -39,6 +39,7 @@ CELL_MODELS := $(IHP_STDCELL)/verilog/sg13g2_udp.v $(IHP_STDCELL)/verilog/sg13g2
 sim_run_netlist = $(SIMULATOR) sim --timescale 1ns/1ps -nospecify -f $(1) $(2) $(addprefix -v ,$(CELL_MODELS)) $(3) \
   --top $(4) --seed $(5) $(6)
 
-# $(call sim_run_netlist_random,filelist,netlist,c_sources,top,seed,dut_module,extra_words), from random register values
+# $(call sim_run_netlist_random,filelist,netlist,c_sources,top,seed,extra_words), with the
+# registers of the cell models starting from random values
 sim_run_netlist_random = $(SIMULATOR) sim --timescale 1ns/1ps -nospecify -f $(1) $(2) $(addprefix -v ,$(CELL_MODELS)) $(3) \
-  --top $(4) --seed $(5) --two-state=random:$(5) --two-state-module $(6) $(7)
+  --top $(4) --seed $(5) -initreg random:$(5) $(6)
