@@ -81,7 +81,7 @@ GLS_WORDS = $(call sim_define,LCR_TB_LANES,$(GLS_LANES)) $(call sim_define,LCR_T
   +TEST=smoke +SEED=$(GLS_SEED) +NSYM=$(GLS_NSYM)
 GLS_RTL := $(shell grep -E '^[^/+#].*\.v$$' $(RTL_F)) $(wildcard rtl/include/*.vh)
 
-gls_command_random = $(call sim_run_netlist_random,$(GLS_FILELIST),$(GLS_NETLIST),$(TB_C_SOURCES),$(TB_TOP),$(GLS_SEED),$(TOP),$(GLS_WORDS))
+gls_command_random = $(call sim_run_netlist_random,$(GLS_FILELIST),$(GLS_NETLIST),$(TB_C_SOURCES),$(TB_TOP),$(GLS_SEED),$(GLS_WORDS))
 gls_command_unknown = $(call sim_run_netlist,$(GLS_FILELIST),$(GLS_NETLIST),$(TB_C_SOURCES),$(TB_TOP),$(GLS_SEED),$(GLS_WORDS))
 
 $(GLS_NETLIST): $(GLS_RTL) syn/lcr.sdc tools/synth.tcl | $(BUILD)
