@@ -20,10 +20,6 @@ foreach line [split [read $fh] "\n"] {
 }
 close $fh
 
-# Every module keeps its cells for the per-unit counts, while logic is still optimised
-# across the borders as in a flat build.
-set_keep_hierarchy -all -across
-
 if {$lanes ne ""} {
   read_rtl -top $top -include rtl/include -parameter LANES=$lanes {*}$files
 } else {

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Summarize a synthesis run: cells per unit, area and setup slack by path class."""
+import os
 import re
 import sys
 from pathlib import Path
@@ -10,18 +11,25 @@ FLOW_040 = re.compile(
 ESTIMATE_PATH = re.compile(
     r"Path from (\S+) to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
     r"is needed at (-?[\d.]+), slack (-?[\d.]+)$")
+ESTIMATE_MODULE = re.compile(r"Module (\S+): period ")
 IDEAL_END = re.compile(r"Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
 
-# cell report lines
-SECTION = re.compile(r"=== (.+) ===$")
-COUNT_LINE = re.compile(r"\s+(\d+)\s+([\d.]+|-)\s+(.+)$")
-AREA_LINE = re.compile(r"\s+Chip area for (top )?module '\\(.+)': [\d.]+$")
-SEQ_LINE = re.compile(r"\s+of which used for sequential elements: [\d.]+ \([\d.]+%\)$")
+# netlist lines
+INSTANCE = re.compile(r"\s+(sg13g2_\w+)\s+(\\\S+|\w+)\s+\($")
+CONNECTION = re.compile(r"\s+\.(\w+)\((.*)\),?$")
+LIB_CELL = re.compile(r"\s*cell\s*\(\"?(\w+)\"?\)\s*\{")
+LIB_PIN = re.compile(r"\s*pin\s*\(\"?(\w+)\"?\)\s*\{")
+LIB_DIRECTION = re.compile(r"\s*direction\s*:\s*\"?(\w+)\"?\s*;")
+LIB_STATE = re.compile(r"\s*(ff|latch)\s*\(")
 
-# units of lcr_top, the PLL split into its detectors, its loop filter and the rest
-UNITS = ["lcr_ingress", "lcr_agc", "lcr_doppler", "lcr_nco_rot", "lcr_fll", "lcr_pll",
-         "lcr_decide", "lcr_csr"]
-PLL_PARTS = ["lcr_pll_det", "lcr_pll_loop"]
+# units of lcr_top by instance name, the PLL split into its detectors, its loop filter
+# and the rest
+UNITS = {"u_ingress": "lcr_ingress", "u_agc": "lcr_agc", "u_doppler": "lcr_doppler",
+         "u_nco_rot": "lcr_nco_rot", "u_fll": "lcr_fll", "u_pll": "lcr_pll",
+         "u_decide": "lcr_decide", "u_csr": "lcr_csr"}
+PLL_PARTS = [("lcr_pll_det", re.compile(r"u_pll[./]g_lane\[\d+\]\.u_det[./]")),
+             ("lcr_pll_loop", re.compile(r"u_pll[./]u_loop[./]"))]
+GLUE = "top glue"
 
 SEP = r"[./]"
 LOOP_START = re.compile(rf"u_pll{SEP}u_loop{SEP}pll_delta\[")
@@ -34,105 +42,117 @@ class ReportError(Exception):
     pass
 
 
-def base_module(name):
-    """Variants of one module (m$1, m__hash) count as the module."""
-    return re.sub(r"(\$\d+|__[0-9a-f]+)$", "", name)
+def read_library(path):
+    """Output pins of every cell, and the cells that hold state."""
+    outputs, state = {}, set()
+    cell = pin = None
+    for line in path.read_text().splitlines():
+        match = LIB_CELL.match(line)
+        if match:
+            cell, pin = match.group(1), None
+            outputs[cell] = set()
+            continue
+        match = LIB_PIN.match(line)
+        if match and cell:
+            pin = match.group(1)
+            continue
+        match = LIB_DIRECTION.match(line)
+        if match and cell and pin and match.group(1) == "output":
+            outputs[cell].add(pin)
+            continue
+        if LIB_STATE.match(line) and cell:
+            state.add(cell)
+    return outputs, state
 
 
-def read_cells(path):
-    """Own cell count and instantiated modules of each module in the cell report."""
-    own, subs = {}, {}
-    module, in_subs, hierarchy_total = None, False, None
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if not line.strip() or line.startswith("#") or SEQ_LINE.match(line) or AREA_LINE.match(line):
+def unit_of(name):
+    name = name.lstrip("\\")
+    unit = UNITS.get(re.split(r"[./]", name, maxsplit=1)[0])
+    if unit is None:
+        return GLUE
+    if unit == "lcr_pll":
+        for part, pattern in PLL_PARTS:
+            if pattern.match(name):
+                return part
+    return unit
+
+
+def unit_cells(netlist, library):
+    """Cells of each unit. Registers belong to the unit their name starts with. Logic
+    between registers has no such name, so a gate counts with the unit whose registers
+    it feeds, the unit of most of its readers where they differ, and top glue where it
+    feeds output ports only."""
+    outputs, state = read_library(library)
+    cells = {}
+    drives, reads = {}, {}
+    name = None
+    for number, line in enumerate(netlist.read_text().splitlines(), 1):
+        match = INSTANCE.match(line)
+        if match:
+            kind, name = match.groups()
+            if kind not in outputs:
+                raise ReportError(f"{netlist.name} line {number}: {kind} is not in the library")
+            cells[name] = kind
             continue
-        section = SECTION.match(line)
-        if section:
-            module, in_subs = section.group(1), False
-            if module != "design hierarchy":
-                own[module], subs[module] = None, {}
+        if name is None:
             continue
-        count = COUNT_LINE.match(line)
-        if module is None or count is None:
-            raise ReportError(f"{path.name} line {number} not understood: {line.strip()}")
-        value, area, what = int(count.group(1)), count.group(2), count.group(3).strip()
-        if module == "design hierarchy":
-            if what == "cells":
-                hierarchy_total = value
+        if line.strip() == ");":
+            name = None
             continue
-        if area == "-" and what in ("ports", "port bits"):
-            continue
-        if area != "-" and what.startswith("sg13g2_"):
-            continue
-        if area != "-" and what == "cells":
-            own[module] = value
-        elif area == "-" and what == "submodules":
-            in_subs = True
-        elif area == "-" and in_subs:
-            subs[module][what] = value
+        match = CONNECTION.match(line)
+        if match is None:
+            raise ReportError(f"{netlist.name} line {number} not understood: {line.strip()}")
+        pin, net = match.group(1), match.group(2).strip()
+        if pin in outputs[cells[name]]:
+            drives.setdefault(name, []).append(net)
         else:
-            raise ReportError(f"{path.name} line {number} not understood: {line.strip()}")
-    missing = [m for m, n in own.items() if n is None]
-    if missing or hierarchy_total is None:
-        raise ReportError(f"{path.name}: no cell count for {', '.join(missing) or 'the design'}")
-    return own, subs, hierarchy_total
+            reads.setdefault(net, []).append(name)
+    if not cells:
+        raise ReportError(f"{netlist.name}: no cells")
+
+    unit = {c: unit_of(c) for c, kind in cells.items() if kind in state}
+    pending = [c for c, kind in cells.items() if kind not in state]
+    while pending:
+        cell = pending.pop()
+        if cell in unit:
+            continue
+        readers = [r for net in drives.get(cell, []) for r in reads.get(net, [])]
+        waiting = [r for r in readers if r not in unit]
+        if waiting:
+            pending.append(cell)
+            pending.extend(waiting)
+            continue
+        votes = {}
+        for reader in readers:
+            votes[unit[reader]] = votes.get(unit[reader], 0) + 1
+        unit[cell] = min(votes, key=lambda u: (-votes[u], u)) if votes else GLUE
+
+    counts = {}
+    for cell in cells:
+        counts[unit[cell]] = counts.get(unit[cell], 0) + 1
+    return counts, len(cells)
 
 
-def unit_counts(own, subs, top):
-    totals = {}
-
-    def total(module):
-        if module not in totals:
-            if module not in own:
-                raise ReportError(f"cells.txt: module {module} is used but not reported")
-            totals[module] = own[module] + sum(n * total(s) for s, n in subs[module].items())
-        return totals[module]
-
-    def under(module, name):
-        """Cells of every instance of modules named name below module."""
-        found = 0
-        for sub, n in subs[module].items():
-            if base_module(sub) == name:
-                found += n * total(sub)
-            else:
-                found += n * under(sub, name)
-        return found
-
-    rows = []
-    accounted = 0
-    for unit in UNITS:
-        instances = [s for s in subs[top] if base_module(s) == unit]
-        if not instances:
-            raise ReportError(f"cells.txt: unit {unit} not found under {top}")
-        cells = sum(subs[top][s] * total(s) for s in instances)
-        rows.append((unit, cells))
-        accounted += cells
-        if unit == "lcr_pll":
-            rest = cells
-            for part in PLL_PARTS:
-                part_cells = sum(under(s, part) for s in instances)
-                if part_cells == 0:
-                    raise ReportError(f"cells.txt: {part} not found under lcr_pll")
-                rows.append(("  " + part, part_cells))
-                rest -= part_cells
-            rows.append(("  lcr_pll other", rest))
-    rows.append(("top glue", total(top) - accounted))
-    return rows, total(top)
-
-
-def read_estimate(path):
-    paths = []
+def read_estimate(path, top):
+    """Paths of the estimate's section for the top module. Modules built apart have
+    sections of their own, which the top's paths already cross."""
+    paths, module, sections = [], None, []
     for number, line in enumerate(path.read_text().splitlines(), 1):
+        section = ESTIMATE_MODULE.match(line)
+        if section:
+            module = section.group(1)
+            sections.append(module)
+            continue
         if not line.startswith("Path from"):
             continue
         match = ESTIMATE_PATH.match(line)
-        if match is None:
+        if match is None or module is None:
             raise ReportError(f"{path.name} line {number} not understood: {line}")
-        start, end = match.group(1), match.group(2)
-        paths.append((float(match.group(6)), start, end))
+        if module == top:
+            paths.append((float(match.group(6)), match.group(1), match.group(2)))
     if not paths:
-        raise ReportError(f"{path.name}: no paths")
-    return paths
+        raise ReportError(f"{path.name}: no paths of {top}")
+    return paths, [m for m in sections if m != top]
 
 
 def read_ideal(path):
@@ -157,7 +177,10 @@ def is_register(point):
 
 def main() -> int:
     report_dir = Path(sys.argv[1])
-    top = sys.argv[2] if len(sys.argv) > 2 else "lcr_top"
+    top = "lcr_top"
+    netlist = Path(sys.argv[2]) if len(sys.argv) > 2 else report_dir / f"{top}.v"
+    library = (Path(os.environ.get("PDK_ROOT", "")) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/lib"
+               / "sg13g2_stdcell_slow_1p08V_125C.lib")
     log = (report_dir / "synth.log").read_text()
     estimate = FLOW_040.search(log)
     if estimate is None:
@@ -167,9 +190,8 @@ def main() -> int:
     worst = float(margin) if verdict == "met with" else -float(margin)
 
     try:
-        own, subs, hierarchy_total = read_cells(report_dir / "cells.txt")
-        rows, top_total = unit_counts(own, subs, top)
-        paths = read_estimate(report_dir / "estimate.txt")
+        counts, netlist_cells = unit_cells(netlist, library)
+        paths, apart = read_estimate(report_dir / "estimate.txt", top)
         ideal = {name: read_ideal(report_dir / f"ideal_{name}.txt")
                  for name in ("loop", "detector", "other")}
         ends = (report_dir / "paths_end.txt").read_text().splitlines()
@@ -178,29 +200,49 @@ def main() -> int:
     except (ReportError, OSError) as error:
         print(f"timing summary: {error}")
         return 1
-    if top_total != int(cells) or hierarchy_total != int(cells):
-        print(f"timing summary: units add up to {top_total} cells, the run reports {cells}")
+    if netlist_cells != int(cells):
+        print(f"timing summary: the netlist holds {netlist_cells} cells, the run reports {cells}")
         return 1
 
     print(f"cells {cells}, registers {registers}, area {area} um2")
-    print("cells by unit:")
-    for name, count in rows:
-        print(f"  {name:<22} {count:>8}")
+    print("cells by unit, gates counted with the unit whose registers they feed:")
+    for unit in list(UNITS.values()) + [GLUE]:
+        if unit == "lcr_pll":
+            parts = [part for part, _ in PLL_PARTS]
+            total = sum(counts.get(u, 0) for u in [unit] + parts)
+            print(f"  {unit:<22} {total:>8}")
+            for part in parts:
+                print(f"    {part:<20} {counts.get(part, 0):>8}")
+            print(f"    {'lcr_pll other':<20} {counts.get(unit, 0):>8}")
+        else:
+            print(f"  {unit:<22} {counts.get(unit, 0):>8}")
+    missing = [u for u in UNITS.values() if u != "lcr_pll" and counts.get(u, 0) == 0]
+    missing += [part for part, _ in PLL_PARTS if counts.get(part, 0) == 0]
+    if missing:
+        print(f"timing summary: no cells found for {', '.join(missing)}")
+        return 1
 
     print(f"setup slack at {period} ns by the layout estimate, after repair:")
     print(f"  worst overall          {worst:+.3f} ns")
+    if apart:
+        print(f"  (modules built apart, with sections of their own: {', '.join(apart)})")
     reg_paths = [p for p in paths if is_register(p[1]) and is_register(p[2])]
+    reg_bound = max(p[0] for p in reg_paths) if reg_paths else None
     labels = {"loop": "loop recurrence", "detector": "detector path", "other": "every other path"}
     for name in ("loop", "detector", "other"):
         found = [p for p in paths if path_class(p[1], p[2]) == name]
+        found_reg = [p for p in found if p in reg_paths]
         if found:
             slack, start, end = min(found)
             print(f"  {labels[name]:<22} {slack:+.3f} ns  {start} -> {end}")
+            if name == "other" and not found_reg and reg_bound is not None:
+                print(f"  {'':<22} (other register paths above {reg_bound:+.3f} ns)")
+        elif reg_bound is not None:
+            print(f"  {labels[name]:<22} above {reg_bound:+.3f} ns, not among the "
+                  f"{len(reg_paths)} latest register paths of the estimate")
         else:
-            pool = reg_paths if name != "other" else paths
-            bound = max(p[0] for p in pool)
-            print(f"  {labels[name]:<22} above {bound:+.3f} ns, not among the "
-                  f"{len(pool)} latest paths of the estimate")
+            print(f"timing summary: no register paths in estimate.txt for {labels[name]}")
+            return 1
 
     print("setup slack before repair, ideal clock, wires by fan-out (a guide to order):")
     for name in ("loop", "detector", "other"):
