@@ -181,7 +181,11 @@ def main() -> int:
     netlist = Path(sys.argv[2]) if len(sys.argv) > 2 else report_dir / f"{top}.v"
     library = (Path(os.environ.get("PDK_ROOT", "")) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/lib"
                / "sg13g2_stdcell_slow_1p08V_125C.lib")
-    log = (report_dir / "synth.log").read_text()
+    try:
+        log = (report_dir / "synth.log").read_text()
+    except OSError as error:
+        print(f"timing summary: {error}")
+        return 1
     estimate = FLOW_040.search(log)
     if estimate is None:
         print("timing summary: no FLOW-040 line in synth.log, so the run did not finish")
