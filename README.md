@@ -57,6 +57,7 @@ make sim TEST=smoke SEED=1 LANES=8       # the same at 8 lanes, the size that la
 make sim TEST=pullin DF_MHZ=5 BLT=0.001 ESN0_DB=10
 make sim TEST=variance BLT=0.0005 ESN0_DB=10 NSYM=4194304
 make synth                               # full-size synthesis and timing at 96 MHz
+make gls                                 # smoke test on the 8-lane netlist
 build/lcr_ref --coeffs --blt 0.0005 --xi 0.7071
 build/lcr_ref --pll-only --blt 0.001 --df 10e6 --esn0 10 --report pullin
 ```
@@ -104,8 +105,8 @@ known, with its reason.
 - No equivalence check of a synthesized or routed netlist has been run. An earlier
   attempt on lcr_pll alone ended undecided after its time budget, and synthesis now
   copies registers, which needs the two-step proof described in `tools/README.rst`.
-- The synthesized netlist has not been simulated, neither with a top-level test nor from
-  an unknown start state.
+- The synthesized netlist is simulated only with the smoke test, at 8 lanes and outside
+  CI (`make gls`), from random and from unknown register values.
 - The full-size synthesis meets 96 MHz by only 0.08 ns in its layout estimate, and it
   needs the register copies of `tools/synth.tcl` to do so (without them the rotator to
   detector path missed by 0.50 ns). The design has 333,496 cells, about twice the plan's
