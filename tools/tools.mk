@@ -31,8 +31,8 @@ synth_run = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that 
 # $(call synth_summary,report_dir)
 synth_summary = python3 tools/timing_summary.py $(1)
 
-# Netlist simulation with the kit's cell models. Their specify blocks are left out, so the
-# cells switch at once and the registers of a netlist start unknown.
+# Netlist simulation with the kit's cell models, whose specify blocks are left out so that
+# the cells switch at once. Registers start unknown unless the random start is asked for.
 CELL_MODELS := $(IHP_STDCELL)/verilog/sg13g2_udp.v $(IHP_STDCELL)/verilog/sg13g2_stdcell.v
 
 # $(call sim_run_netlist,filelist,netlist,c_sources,top,seed,extra_words)
