@@ -23,6 +23,8 @@ localparam integer LCR_NU_W = 48;           // integrator, LSB 2^-48
 localparam integer LCR_TRIG_IDX_W = 10;     // table phase bits per cycle
 localparam integer LCR_TRIG_ADDR_W = 8;     // quarter-wave address
 localparam integer LCR_TRIG_W = 9;          // table magnitude 0..256
+localparam integer LCR_TRIG_COL_W = 4;      // table column, the low address bits
+localparam integer LCR_TRIG_ROWS = 16;      // table rows, one-hot on the high address bits
 
 // detector and loop
 localparam integer LCR_TANH_ADDR_W = 6;
@@ -48,7 +50,8 @@ localparam integer LCR_LOOP_DELAY = 6;      // blocks from a rotation to the fir
 
 // decide
 localparam integer LCR_SOFT_W = 4;
-localparam integer LCR_DET_W = 7;           // lock and slip detector samples, LSB 2^-3
+localparam integer LCR_POWER_W = 14;        // lock detector term I^2+Q^2, unsigned, LSB 2^-6
+localparam integer LCR_CROSS_W = 15;        // lock detector term I Q, LSB 2^-5
 localparam integer LCR_LOCK_ACC_W = 28;
 
 // output beat: 32 decoded bits, 32 soft values; tuser: erasures and status
