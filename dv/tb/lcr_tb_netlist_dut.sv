@@ -64,6 +64,9 @@ module lcr_tb_netlist_dut
   logic [47:0] pll_nu, ing_blkcnt, ing_blk_s1, rot_blk_s5, agc_blk_s3, ing_pps_capture;
   logic [20*LANES-1:0] rot_data_s5, agc_data_s3;
   logic [16*LANES-1:0] ing_data_s1;
+  logic [14*LANES-1:0] pll_sens_s6, pll_power_s6;
+  logic [15*LANES-1:0] pll_cross_s6;
+  logic [14+$clog2(LANES)-1:0] pll_sens_sum_s7;
   logic [15:0] agc_gain;
   logic [3:0] dop_count;
   logic pll_fll_restart, fll_handoff_req, pll_handoff_ack, pll_stale, pll_gear_trk, agc_fade;
