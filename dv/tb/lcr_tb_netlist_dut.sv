@@ -52,9 +52,10 @@ module lcr_tb_netlist_dut
       .irq          (irq)
   );
 
-  // Names of lcr_top that the tests read. The netlist keeps none of them, so they stay
-  // unknown here, except the three that the tests wait on: those follow the model, which
-  // the ports are compared with every clock.
+  // Names of lcr_top that the tests and the compare read. The netlist keeps none of them,
+  // so they stay unknown here, except the three that the tests wait on: those follow the
+  // model, which the ports are compared with every clock. A name that the testbench
+  // starts to read must be added here, or netlist mode no longer compiles.
   logic [2:0] pll_state;
   logic dec_locked;
   logic agc_settled;
