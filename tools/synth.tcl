@@ -66,7 +66,10 @@ proc class_cells {what names} {
 }
 
 # Carrier-loop recurrence and detector path, timed before repair with ideal clocks
-set loop_delta [class_cells "the loop's delta register" {u_pll|u_loop|pll_delta*}]
+# The loop filter keeps the newest step beside delta as radix-4 digits, and those feed
+# the next step in its place, so they start the recurrence too.
+set loop_delta [class_cells "the loop's delta register and its digits" \
+  {u_pll|u_loop|pll_delta* u_pll|u_loop|pll_dq_one* u_pll|u_loop|pll_dq_two* u_pll|u_loop|pll_dq_flip*}]
 set loop_ends [class_cells "the loop's delta, dv and nu registers" \
   {u_pll|u_loop|pll_delta* u_pll|u_loop|pll_dv* u_pll|u_loop|pll_nu*}]
 set rot_out [class_cells "the rotator output registers" {u_nco_rot|g_lane*rotator|rot_data_s5*}]

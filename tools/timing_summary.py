@@ -32,7 +32,7 @@ PLL_PARTS = [("lcr_pll_det", re.compile(r"u_pll[./]g_lane\[\d+\]\.u_det[./]")),
 GLUE = "top glue"
 
 SEP = r"[./]"
-LOOP_START = re.compile(rf"u_pll{SEP}u_loop{SEP}pll_delta\[")
+LOOP_START = re.compile(rf"u_pll{SEP}u_loop{SEP}pll_(delta|dq_one|dq_two|dq_flip)\[")
 LOOP_END = re.compile(rf"u_pll{SEP}u_loop{SEP}pll_(delta|dv|nu)\[")
 DET_START = re.compile(rf"u_nco_rot{SEP}g_lane\[\d+\]\.rotator{SEP}rot_data_s5\[")
 DET_END = re.compile(rf"u_pll{SEP}g_lane\[\d+\]\.u_det{SEP}pll_eps_s6\[")
