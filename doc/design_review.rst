@@ -120,3 +120,53 @@ it. Each covering test named here exists and runs in ``make test``.
        is taken again and the loop enters FLL, whose coherence gate rejects noise. The
        reference is also taken again whenever lock is gained.
      - ``make sim TEST=fade ESN0_DB=6 SEED=11`` (the lasting 6 dB drop)
+   * - 14
+     - Full-size synthesis at 96 MHz: the loop filter held two products in series at edge
+       8 (the scaled sensitivity times the newest step, then the compensated error times
+       a gain shifted up to 31 places), and the recurrence from the delta register back
+       to itself closed with no margin.
+     - high
+     - The gains are folded into the scaled sensitivity at edge 7 from configuration
+       products prepared ahead, so one product of the newest step lies in the recurrence.
+       The compensated error is no longer rounded or saturated on its own.
+     - ``make test-pll-unit``, ``make sim TEST=modes`` (every loop step recomputed),
+       pull-in and variance runs, ``make synth``
+   * - 15
+     - A saturated rotator output (I = Q = -512) gives c = rnd(IQ, 5) = 8192 for the lock
+       detector, one past a 14-bit signed field, so it wraps to -8192.
+     - medium
+     - c is carried in 15 bits and b unsigned in 14.
+     - the testbench compares ``pll_power_s6``, ``pll_cross_s6`` and
+       ``pll_sens_sum_s7`` with the model every clock
+   * - 16
+     - Es/N0 of -5 dB with the reset lock thresholds: the lock statistic settles near
+       0.24, under the 0.25 of the reset LOCK_OFF, so the flag clears and the loop
+       reacquires.
+     - high
+     - None in the reset values, which suit 0 dB and above like the reset gains. The
+       interface states what the thresholds mean and that firmware sets them for the
+       operating point, as it sets the gains.
+     - ``make sim TEST=variance ESN0_DB=-5`` (thresholds programmed for the operating
+       point, lock held over 2^22 symbols)
+   * - 17
+     - ``LOOP_CFG.GEAR = 3`` is writable, but no gear was stated for it, so the model and
+       the RTL could pick different gains.
+     - low
+     - The interface states that 3 acts as 0, the automatic gear, which both already
+       did.
+     - not covered by a test (see the known issues in the README)
+   * - 18
+     - LANES was allowed as any multiple of 8, but N = 24 makes the reset AGC_TARGET,
+       the sum widths and the FLL window length fractional, and N = 64 overflows the
+       lock-detector accumulators.
+     - low
+     - LANES is 8, 16 or 32.
+     - ``make lint`` at 32 and 8 lanes; the testbench runs at 32 and 8
+   * - 19
+     - Full-size synthesis aimed 1.0 ns inside the period: the path from the block
+       power through the log2, the short average and the fade reference missed the aim
+       by 0.28 ns.
+     - medium
+     - The fade detector steps at edge 5 on registers of its edge-4 inputs, so its flag
+       and events come one clock later.
+     - ``make sim TEST=fade`` at 32 and 8 lanes, ``make synth``
