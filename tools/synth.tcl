@@ -25,7 +25,7 @@ if {$lanes ne ""} {
 } else {
   read_rtl -top $top -include rtl/include {*}$files
 }
-read_sdc $sdc
+read_sdc -read_dir [file dirname $sdc] $sdc
 
 # The rotated samples feed the detector, the decisions and the FLL in every lane, so the
 # registers that fan out widely are copied and their readers shared out.
