@@ -64,7 +64,7 @@ test: model-check model-fx-check test-pll-unit test-fll-unit test-top
 # full-size synthesis and timing, slow corner
 synth: | $(BUILD)
 	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$(RTL_F),$(TOP),syn/lcr.sdc,$(BUILD)/synth/lcr_top.v,$(BUILD)/synth,) || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
+	$(call synth_run,$(RTL_F),$(TOP),syn/lcr_margin.sdc,$(BUILD)/synth/lcr_top.v,$(BUILD)/synth,) || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	$(call synth_summary,$(BUILD)/synth)
 
 # Netlist simulation: the 8-lane build is synthesized and the smoke test runs on its
