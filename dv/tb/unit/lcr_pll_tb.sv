@@ -26,6 +26,9 @@ module lcr_pll_tb;
   import "DPI-C" function int lcr_pll_tb_model_differs(input int cycle);
   import "DPI-C" function void lcr_pll_tb_explain();
   import "DPI-C" function int lcr_pll_tb_corners();
+  import "DPI-C" function void lcr_pll_tb_expected_lane(
+    input int lane, output int valid, output int sens, output int power, output int product);
+  import "DPI-C" function void lcr_pll_tb_expected_sens_sum(output int valid, output int sens_sum);
 
   // shadow register order of the C side, from LOOP_CFG
   localparam integer CFG_LOOP = 0;
@@ -88,6 +91,10 @@ module lcr_pll_tb;
   wire pll_stale;
   wire pll_agc_restart;
   wire pll_fll_restart;
+  wire [LANES*LCR_SENS_W-1:0] pll_sens_s6;
+  wire [LANES*LCR_POWER_W-1:0] pll_power_s6;
+  wire [LANES*LCR_CROSS_W-1:0] pll_cross_s6;
+  wire [LCR_SENS_W+$clog2(LANES)-1:0] pll_sens_sum_s7;
 
   lcr_pll #(
       .LANES(LANES)
@@ -135,7 +142,11 @@ module lcr_pll_tb;
       .pll_hold       (pll_hold),
       .pll_stale      (pll_stale),
       .pll_agc_restart(pll_agc_restart),
-      .pll_fll_restart(pll_fll_restart)
+      .pll_fll_restart(pll_fll_restart),
+      .pll_sens_s6    (pll_sens_s6),
+      .pll_power_s6   (pll_power_s6),
+      .pll_cross_s6   (pll_cross_s6),
+      .pll_sens_sum_s7(pll_sens_sum_s7)
   );
 
   always #5 clk = ~clk;
@@ -277,6 +288,30 @@ module lcr_pll_tb;
       $display("MISMATCH cycle %0d pll_fll_restart expected %0d observed %0d", cycle,
                fll_restart, pll_fll_restart);
       bad = 1'b1;
+    end
+    for (int k = 0; k < LANES; k++) begin
+      int valid, sens, power, product;
+      lcr_pll_tb_expected_lane(k, valid, sens, power, product);
+      if (valid != 0
+          && (pll_sens_s6[k*LCR_SENS_W+:LCR_SENS_W] !== sens[LCR_SENS_W-1:0]
+              || pll_power_s6[k*LCR_POWER_W+:LCR_POWER_W] !== power[LCR_POWER_W-1:0]
+              || pll_cross_s6[k*LCR_CROSS_W+:LCR_CROSS_W] !== product[LCR_CROSS_W-1:0])) begin
+        $display("MISMATCH cycle %0d lane %0d s/b/c expected %0d/%0d/%0d observed 0x%0h/0x%0h/0x%0h",
+                 cycle, k, sens, power, product, pll_sens_s6[k*LCR_SENS_W+:LCR_SENS_W],
+                 pll_power_s6[k*LCR_POWER_W+:LCR_POWER_W],
+                 pll_cross_s6[k*LCR_CROSS_W+:LCR_CROSS_W]);
+        bad = 1'b1;
+        break;
+      end
+    end
+    begin
+      int valid, sens_sum;
+      lcr_pll_tb_expected_sens_sum(valid, sens_sum);
+      if (valid != 0 && pll_sens_sum_s7 !== sens_sum[LCR_SENS_W+$clog2(LANES)-1:0]) begin
+        $display("MISMATCH cycle %0d pll_sens_sum_s7 expected %0d observed %0d", cycle, sens_sum,
+                 $signed(pll_sens_sum_s7));
+        bad = 1'b1;
+      end
     end
     if (!bad && lcr_pll_tb_model_differs(cycle) != 0) begin
       $display("FAIL: the model's lcr_pll step differs from the reference in cycle %0d", cycle);
