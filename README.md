@@ -126,6 +126,10 @@ known, with its reason.
 - The slip estimator counts a slip only once the averaged y^2 vector has crossed the
   negative real axis. A slip that completes within about ten blocks is averaged away at
   the reset SLIP_SH of 6 and is not counted. The `modes` test counts slips with SLIP_SH 2.
+  At the reset settings the `slips` test fails (`make sim TEST=slips SEED=10 ESN0_DB=-10`):
+  over nine seeds at -10 dB with lock held, the block counted 6 of the 30 natural slips
+  that the carrier phase and the decoded bits show, and 31 slips that did not happen,
+  mostly as alternating counts while the phase error hovered near pi/2.
 - At low Es/N0 a deep signal fade moves the total input power much less than the fade
   itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
   that figure. The reset depth is 4 dB.
