@@ -93,7 +93,9 @@ slips        natural slips at -10 dB and BLT 0.001 with the reset   3
 The unit testbenches of lcr_pll and lcr_fll (``make test-pll-unit`` and
 ``make test-fll-unit``) drive those units alone at the corners that traffic seldom
 reaches (saturation and wrap of every loop quantity, commits in mid-stream, every
-sequencer rule) and compare them with the model's own functions every clock. The FLL
+sequencer rule) and compare them every clock with the model's own functions. The lcr_pll
+bench forms the loop step, the lane products s, b and c and the sum S again in its own
+arithmetic, so the model is checked beside the unit. The FLL
 bench also measures the estimator's bias and spread against a double-precision
 squared-differential estimator for windows of 2^8 to 2^14 symbols, and the coherence
 gate on clean signals and on noise.
