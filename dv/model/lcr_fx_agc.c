@@ -136,7 +136,22 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         agc->power += cur->lane_power[k];
     }
 
-    /* edge 4: gain loop, settled and fade detectors */
+    /* edge 5: fade detector, on the registers of its edge-4 inputs */
+    {
+        int take = (cur->fade_settled_rise && !cur->ref_valid) || cur->fade_lock_gained;
+
+        lcr_fx_fade_step(agc, cur, cur->fade_valid, cur->fade_log2, cur->fade_cfg,
+                         cur->fade_exit_cfg, take);
+        if (cur->fade_clear) {
+            agc->ref_valid = 0;
+            agc->fade = 0;
+            agc->exit_count = 0;
+            agc->fade_start = 0;
+            agc->fade_end = 0;
+        }
+    }
+
+    /* edge 4: gain loop and settled detector, and the fade detector's inputs */
     {
         const uint32_t *cfg = cur->s3.cfg.reg;
         uint32_t loop = cfg[LCR_FX_CFG_AGC_LOOP];
@@ -147,7 +162,6 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         uint32_t settle_n = lcr_fx_field(loop, 16, 16);
         uint32_t count = cur->settle_count;
         int valid = cur->s3.valid;
-        int take;
 
         if (valid && state != LCR_FX_ST_HOLDOVER) {
             int e;
@@ -162,15 +176,12 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         agc->settle_count = count;
         agc->settled = count >= settle_n;
 
-        take = (agc->settled && !cur->settled && !cur->ref_valid) || fx->cur.dec.lock_gained;
-        lcr_fx_fade_step(agc, cur, valid, valid ? lcr_fx_agc_log2(cur->power) : 0,
-                         cfg[LCR_FX_CFG_FADE], cfg[LCR_FX_CFG_FADE_EXIT], take);
-        if (state == LCR_FX_ST_IDLE || restart) {
-            agc->ref_valid = 0;
-            agc->fade = 0;
-            agc->exit_count = 0;
-            agc->fade_start = 0;
-            agc->fade_end = 0;
-        }
+        agc->fade_valid = valid;
+        agc->fade_log2 = valid ? lcr_fx_agc_log2(cur->power) : 0;
+        agc->fade_settled_rise = agc->settled && !cur->settled;
+        agc->fade_lock_gained = fx->cur.dec.lock_gained;
+        agc->fade_clear = state == LCR_FX_ST_IDLE || restart;
+        agc->fade_cfg = cfg[LCR_FX_CFG_FADE];
+        agc->fade_exit_cfg = cfg[LCR_FX_CFG_FADE_EXIT];
     }
 }

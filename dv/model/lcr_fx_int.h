@@ -178,6 +178,13 @@ typedef struct {
     int64_t power;
     uint32_t settle_count;
     int settled;
+    int fade_valid;                     /* edge-4 inputs of the fade detector, registered */
+    int fade_log2;
+    int fade_settled_rise;
+    int fade_lock_gained;
+    int fade_clear;
+    uint32_t fade_cfg;
+    uint32_t fade_exit_cfg;
     int64_t fade_avg;                   /* FA, 2^-10 log2 units */
     int64_t fade_ref;                   /* REF with LCR_FX_REF_FRAC more fraction bits */
     int ref_valid;

@@ -1246,7 +1246,7 @@ static void test_fade(void)
     p.ref = fx->cur.agc.fade_ref;
     p.fade = p.exit_count = p.start = p.end = 0;
 
-    /* the beat fed at cycle n passes edge 4 at the end of cycle n + 3 and shows in n + 4 */
+    /* the beat fed at cycle n passes edge 5 at the end of cycle n + 4 and shows in n + 5 */
     for (n = 0; n < 400; n++) {
         int low = n >= 10 && n < 200;
         int turned = n >= 200;
@@ -1260,7 +1260,7 @@ static void test_fade(void)
         fed[n & 7] = low;
         cycle();
         if (n >= 1) {
-            fade_predict(&p, level[fed[(n - 4) & 7]]);
+            fade_predict(&p, level[fed[(n - 5) & 7]]);
             mismatches += obs.agc_fade_start != p.start || obs.agc_fade_end != p.end ||
                           obs.agc_fade != p.fade;
         }
@@ -1337,10 +1337,13 @@ static void test_hold_limit(void)
         }
         if (hold_at >= 0 && n == hold_at + 41) {
             check("restart clears settled", obs.agc_settled, 0);
-            check("restart clears the fade", obs.agc_fade, 0);
-            check("restart clears the reference", fx->cur.agc.ref_valid, 0);
+            check("fade detector clears one clock later", obs.agc_fade, 1);
             check("old settled flag not taken", obs.pll_state, LCR_FX_ST_AGC);
             check("restart is one clock", obs.pll_agc_restart, 0);
+        }
+        if (hold_at >= 0 && n == hold_at + 42) {
+            check("restart clears the fade", obs.agc_fade, 0);
+            check("restart clears the reference", fx->cur.agc.ref_valid, 0);
         }
         if (hold_at >= 0 && n > hold_at + 41 && obs.agc_settled)
             settled_seen = 1;
