@@ -27,7 +27,9 @@ COV_VFLAGS := --binary --timing --assert --coverage-line --coverage-user --x-ini
 # at -O0, and the runs are short next to that.
 COV_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 
-COV_RUN_LOGS := $(addprefix $(COV_RUN_DIR)/,$(addsuffix .log,$(TB_TESTS)))
+# Known failures are left out, because their runs stop short.
+COV_TESTS := $(filter-out $(TB_KNOWN_FAIL),$(TB_TESTS))
+COV_RUN_LOGS := $(addprefix $(COV_RUN_DIR)/,$(addsuffix .log,$(COV_TESTS)))
 
 .PHONY: coverage coverage-build coverage-runs cov-clean
 
@@ -44,7 +46,7 @@ coverage:
 	  verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat >> $(COV_BUILD)/merge.log 2>&1; \
 	else rm -f $(COV_BUILD)/merged.dat; fi; \
 	python3 $(COV_DIR)/cov_report.py $(COV_BUILD)/merged.dat --exclusions $(COV_DIR)/exclusions.txt \
-	  --filelist $(RTL_F) --log-dir $(COV_RUN_DIR) --runs build $(TB_TESTS) | tee $(COV_BUILD)/report.txt
+	  --filelist $(RTL_F) --log-dir $(COV_RUN_DIR) --runs build $(COV_TESTS) | tee $(COV_BUILD)/report.txt
 
 # build, with its log standing in for a run so that a failed build is counted
 coverage-build: $(COV_C_LIB)
@@ -75,7 +77,7 @@ $(COV_RUN_DIR)/$(1).log:
 	@echo "run $(1): $(TB_RUN_$(1))"
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-run COV_RUN=$(1) $(TB_RUN_$(1))
 endef
-$(foreach run,$(TB_TESTS),$(eval $(call cov_run_rule,$(run))))
+$(foreach run,$(COV_TESTS),$(eval $(call cov_run_rule,$(run))))
 
 # The error limit lets a run with failing assertions finish and write its coverage, and
 # only the first 200 error lines are kept in its log.

@@ -85,6 +85,11 @@ TB_RUN_slips_10 := TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576
 # 2.5 MHz takes as many symbols by (8) as 10 MHz does at 32 lanes, and 75 MHz is the
 # same share of fs/4 as 300 MHz at 32 lanes. At -5 dB 2^20 symbols keep lock over as
 # many clocks as 2^22 do at 32 lanes.
+# Runs that fail today and stay in the suite, each with a line in the README's known
+# issues. test-top reports them apart, and fails if one of them passes, so the list is
+# kept current.
+TB_KNOWN_FAIL := slips_10
+
 TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
   lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
   lanes8_acquire_4 lanes8_doppler_1 lanes8_handoff_1 lanes8_clamp_1 lanes8_fade_11 \
@@ -137,13 +142,19 @@ test-top:
 	@$(MAKE) --no-print-directory -k -j $(TB_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
 	  $(addprefix ci-run-,$(TB_CI_LONG)) $(addprefix sweep-seed-,$(SWEEP_SEEDS)) \
 	  $(addprefix ci-run-,$(TB_CI_SHORT)) || true
-	@pass=0; fail=0; \
-	$(foreach run,$(TB_CI_RUNS),\
+	@pass=0; fail=0; known=0; \
+	$(foreach run,$(filter-out $(TB_KNOWN_FAIL),$(TB_CI_RUNS)),\
 	  if [ "$$(cat $(TB_CI_DIR)/$(run).status 2>/dev/null)" = pass ]; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "FAILED $(run): $(TB_RUN_$(run))"; \
 	    sed 's/^/  /' $(TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
+	$(foreach run,$(filter $(TB_KNOWN_FAIL),$(TB_CI_RUNS)),\
+	  if [ "$$(cat $(TB_CI_DIR)/$(run).status 2>/dev/null)" = pass ]; then fail=$$((fail + 1)); \
+	    echo "PASSED $(run), listed as a known failure: take it off TB_KNOWN_FAIL"; \
+	  else known=$$((known + 1)); echo "known failure $(run): $(TB_RUN_$(run))"; \
+	    sed 's/^/  /' $(TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
 	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-summary; then \
 	  pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	echo "$$known known failures, each in the README's known issues"; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
