@@ -101,7 +101,8 @@
   endfunction
 
   function automatic bit tracking_gains(loop_settings_t set, int state);
-    return set.loop_cfg[3:2] == 2 || (set.loop_cfg[3:2] == 0 && state == ST_TRACK);
+    // GEAR 3 acts as 0, the automatic gear
+    return set.loop_cfg[3:2] == 2 || (set.loop_cfg[3:2] != 1 && state == ST_TRACK);
   endfunction
 
   // delta of one step, wrapped to 32 bits, and its integrator increment
@@ -528,6 +529,9 @@
     check(field_get(status, F_STATUS_STATE) == ST_TRACK && field_get(status, F_STATUS_GEAR_TRK) == 0,
           $sformatf("STATUS 0x%08h with the acquisition gains forced in TRACK", status));
     tick(300);
+    commit_loop(field_put(0, F_LOOP_GEAR, 3), block);
+    check_gear_switch(block, 1'b0, 1'b1, "GEAR 3 in TRACK, as the automatic gear");
+    tick(300);
 
     // linear detector with gains for its own slope, automatic gear again
     if (lcr_tb_coeffs(blt, esn0_db, 1, kp, ki, comp) != 0)
@@ -540,7 +544,7 @@
     write(R_COMP, comp);
     read(R_CNT_LOCK_LOSS, loss0);
     commit_loop(mask(F_LOOP_DET_LINEAR), block);
-    check_gear_switch(block, 1'b0, 1'b1, "linear detector, automatic gear");
+    check_gear_switch(block, 1'b1, 1'b1, "linear detector, automatic gear");
     tick(1000);
     count_window(2048);
     read(R_CNT_LOCK_LOSS, loss1);
@@ -573,7 +577,7 @@
           $sformatf("%0d of %0d loop commits changed the step of block B", commits_distinct,
                     commits_applied));
     figures = $sformatf(
-        "register walk over %0d RW, %0d RO and %0d unmapped words; REACQUIRE, a gap and ACQ_TIMEOUT %0d in PLL_ACQ each back to FLL; fade in PLL_ACQ held %0d blocks and back to PLL_ACQ; GEAR 2 in PLL_ACQ, GEAR 1 in TRACK and the linear detector (COMP_M %0d) each from block B, %0d bit errors in %0d bits with it (bound %0d); %s; %0d loop steps equal to the step reference",
+        "register walk over %0d RW, %0d RO and %0d unmapped words; REACQUIRE, a gap and ACQ_TIMEOUT %0d in PLL_ACQ each back to FLL; fade in PLL_ACQ held %0d blocks and back to PLL_ACQ; GEAR 2 in PLL_ACQ, GEAR 1 and GEAR 3 in TRACK and the linear detector (COMP_M %0d) each from block B, %0d bit errors in %0d bits with it (bound %0d); %s; %0d loop steps equal to the step reference",
         rw_count, ro_count, unmapped_count, timeout, hold.left - hold.entered, comp,
         scoreboard.bit_errors, scoreboard.bits_checked, bound, slips, loop_steps_checked);
   endtask
