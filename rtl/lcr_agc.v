@@ -1,8 +1,9 @@
 // Automatic gain control in the log domain. The gain G (amplitude 2^G) is applied to
 // every lane as a table mantissa multiply at edge 2 and a rounding shift with
 // saturation at edge 3. At edge 4 we move G toward the target by the log2 error of the
-// raw block power, count settled slots, and flag fades by comparing a short average of
-// that log power with a slow reference. Holdover freezes G and the settled count.
+// raw block power and count settled slots. The fade detector compares a short average of
+// that log power with a slow reference one clock later, at edge 5, on registered copies
+// of its edge-4 inputs. Holdover freezes G and the settled count.
 
 module lcr_agc #(
     parameter LANES = 32
@@ -216,8 +217,10 @@ module lcr_agc #(
     power_s3    <= power_sum;
   end
 
-  // Shadow fields load as the marker enters the edge-3 register, because the edge-4
-  // update is the only user and block B must be the first to see them.
+  // The loop fields load as the marker enters the edge-3 register and the fade fields as
+  // it enters the edge-4 register, one clock before the stage that reads them, so block B
+  // is the first to see them. The CSR holds the shadow registers while a commit is in
+  // flight, so both loads take the values of the same commit.
   // Most groups are read only after the marker has passed, so their used outputs stay open.
   /* verilator lint_off PINCONNECTEMPTY */
   lcr_commit_reg #(
@@ -260,7 +263,7 @@ module lcr_agc #(
   ) u_fade_cfg_commit (
       .clk   (clk),
       .rst_n (rst_n),
-      .commit(commit_s2),
+      .commit(agc_commit_s3),
       .shadow({csr_fade_ref_sh, csr_fade_avg_sh, csr_fade_hyst, csr_fade_depth}),
       .active(fade_cfg_active),
       .used  ()
@@ -272,7 +275,7 @@ module lcr_agc #(
   ) u_fade_exit_commit (
       .clk   (clk),
       .rst_n (rst_n),
-      .commit(commit_s2),
+      .commit(agc_commit_s3),
       .shadow(csr_fade_exit_n),
       .active(fade_exit_n_active),
       .used  ()
@@ -368,6 +371,31 @@ module lcr_agc #(
     end
   end
 
+  // edge-4 registers of the detector's inputs
+  reg fade_valid_s4;
+  reg [LCR_LOG_W-1:0] fade_log_s4;
+  reg fade_settle_rise_s4;
+  reg fade_lock_gained_s4;
+  reg fade_clear_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fade_valid_s4       <= 1'b0;
+      fade_settle_rise_s4 <= 1'b0;
+      fade_lock_gained_s4 <= 1'b0;
+      fade_clear_s4       <= 1'b0;
+    end else begin
+      fade_valid_s4       <= agc_valid_s3;
+      fade_settle_rise_s4 <= settled_next && !agc_settled;
+      fade_lock_gained_s4 <= dec_lock_gained;
+      fade_clear_s4       <= (pll_state == LCR_ST_IDLE) || pll_agc_restart;
+    end
+  end
+
+  always @(posedge clk) begin
+    fade_log_s4 <= log_power;
+  end
+
   // short average, FA <= FA + ((16 L - FA) >>> AVG_SH)
   reg signed [FADE_W-1:0] agc_fade_avg;
   reg signed [REF_W-1:0] agc_fade_ref;
@@ -375,7 +403,7 @@ module lcr_agc #(
   reg [EXIT_W-1:0] agc_fade_exit_count;
 
   wire signed [FADE_SUM_W-1:0] log_level = $signed(
-      {{(FADE_SUM_W - LCR_LOG_W - 4) {1'b0}}, log_power, 4'b0000}
+      {{(FADE_SUM_W - LCR_LOG_W - 4) {1'b0}}, fade_log_s4, 4'b0000}
   );
   wire signed [FADE_SUM_W-1:0] avg_ext = {agc_fade_avg[FADE_W-1], agc_fade_avg};
   wire signed [FADE_SUM_W-1:0] avg_diff = log_level - avg_ext;
@@ -384,7 +412,7 @@ module lcr_agc #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [FADE_SUM_W-1:0] avg_sum = avg_ext + avg_step;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [FADE_W-1:0] avg_next = agc_valid_s3 ? avg_sum[FADE_W-1:0] : agc_fade_avg;
+  wire signed [FADE_W-1:0] avg_next = fade_valid_s4 ? avg_sum[FADE_W-1:0] : agc_fade_avg;
 
   // slow reference
   // REF carries 15 more fraction bits than FA. With the step floored at FA's own
@@ -401,8 +429,8 @@ module lcr_agc #(
 
   // A settle with a valid reference takes no new one, because the settled flag can fall
   // and rise again in the middle of a slow fade.
-  wire ref_take = (settled_next && !agc_settled && !agc_fade_ref_valid) || dec_lock_gained;
-  wire ref_track = agc_valid_s3 && !agc_fade;
+  wire ref_take = (fade_settle_rise_s4 && !agc_fade_ref_valid) || fade_lock_gained_s4;
+  wire ref_track = fade_valid_s4 && !agc_fade;
 
   // entry and exit levels, from the reference of before the edge
   wire signed [LEVEL_W-1:0] depth_level = $signed(
@@ -424,8 +452,7 @@ module lcr_agc #(
 
   // The reference clears in IDLE as well as on the restart, and the fade flag goes with
   // it without an end event, so that a stale fade never meets the next acquisition.
-  wire fade_clear = (pll_state == LCR_ST_IDLE) || pll_agc_restart;
-  wire fade_sense = agc_valid_s3 && agc_fade_ref_valid && !fade_clear;
+  wire fade_sense = fade_valid_s4 && agc_fade_ref_valid && !fade_clear_s4;
   wire fade_begins = fade_sense && !agc_fade && fade_below;
   wire fade_ends = fade_sense && agc_fade && fade_above && exit_done;
 
@@ -447,7 +474,7 @@ module lcr_agc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       agc_fade_ref_valid <= 1'b0;
-    end else if (fade_clear) begin
+    end else if (fade_clear_s4) begin
       agc_fade_ref_valid <= 1'b0;
     end else if (ref_take) begin
       agc_fade_ref_valid <= 1'b1;
@@ -459,7 +486,7 @@ module lcr_agc #(
     if (!rst_n) begin
       agc_fade            <= 1'b0;
       agc_fade_exit_count <= {EXIT_W{1'b0}};
-    end else if (fade_clear || fade_begins || fade_ends) begin
+    end else if (fade_clear_s4 || fade_begins || fade_ends) begin
       agc_fade            <= fade_begins;
       agc_fade_exit_count <= {EXIT_W{1'b0}};
     end else if (fade_sense && agc_fade) begin

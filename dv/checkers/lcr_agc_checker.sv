@@ -94,47 +94,52 @@ module lcr_agc_checker (
     (pll_state == StateHoldover && !pll_agc_restart) ##1 armed[0] |-> $stable(settle_count));
 
   a_restart_clear: assert property (@(posedge clk) disable iff (!rst_n)
-    pll_agc_restart ##1 armed[0] |->
-      settle_count == 16'd0 && !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
+    pll_agc_restart ##1 armed[0] |-> settle_count == 16'd0);
+
+  // The fade detector steps at edge 5 on a registered clear, so it clears one clock after
+  // the settled counter.
+  a_restart_fade_clear: assert property (@(posedge clk) disable iff (!rst_n)
+    pll_agc_restart ##2 armed[0] |-> !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
 
   a_idle_clear: assert property (@(posedge clk) disable iff (!rst_n)
-    (pll_state == StateIdle) ##1 armed[0] |-> !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
+    (pll_state == StateIdle) ##2 armed[0] |-> !agc_fade && !agc_fade_ref_valid && !agc_fade_end);
 
   // fade average and reference
   a_avg_range: assert property (@(posedge clk) disable iff (!rst_n)
     $signed(agc_fade_avg) >= 0 && $signed(agc_fade_avg) <= AvgMax);
 
   a_avg_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    (!agc_valid_s3) ##1 armed[0] |-> $stable(agc_fade_avg));
+    (!agc_valid_s3) ##2 armed[0] |-> $stable(agc_fade_avg));
 
   a_ref_taken: assert property (@(posedge clk) disable iff (!rst_n)
-    dec_lock_gained ##1 armed[0] |-> agc_fade_ref == {agc_fade_avg, 15'd0});
+    dec_lock_gained ##2 armed[0] |-> agc_fade_ref == {agc_fade_avg, 15'd0});
 
   a_ref_frozen: assert property (@(posedge clk) disable iff (!rst_n)
-    armed[0] && agc_fade && !dec_lock_gained |=> $stable(agc_fade_ref));
+    armed[0] && agc_fade && !$past(dec_lock_gained) |=> $stable(agc_fade_ref));
 
   a_ref_valid_set: assert property (@(posedge clk) disable iff (!rst_n)
-    armed[0] && $rose(agc_fade_ref_valid) |-> $rose(agc_settled) || $past(dec_lock_gained));
+    armed[1] && $rose(agc_fade_ref_valid) |->
+      $past($rose(agc_settled)) || $past(dec_lock_gained, 2));
 
   // fade flag and its events
   a_fade_needs_ref: assert property (@(posedge clk) disable iff (!rst_n)
     agc_fade |-> agc_fade_ref_valid);
 
   a_fade_slot: assert property (@(posedge clk) disable iff (!rst_n)
-    (!agc_valid_s3 && !fade_clear) ##1 armed[0] |->
+    (!agc_valid_s3 && !fade_clear) ##2 armed[0] |->
       $stable(agc_fade) && $stable(agc_fade_exit_count));
 
   a_fade_start: assert property (@(posedge clk) disable iff (!rst_n)
     armed[0] |-> agc_fade_start == (agc_fade && !$past(agc_fade)));
 
   a_fade_end: assert property (@(posedge clk) disable iff (!rst_n)
-    armed[0] && agc_fade_end |-> !agc_fade && $past(agc_fade) && !$past(fade_clear));
+    armed[1] && agc_fade_end |-> !agc_fade && $past(agc_fade) && !$past(fade_clear, 2));
 
   a_fade_fell: assert property (@(posedge clk) disable iff (!rst_n)
-    armed[0] && $fell(agc_fade) |-> agc_fade_end || $past(fade_clear));
+    armed[1] && $fell(agc_fade) |-> agc_fade_end || $past(fade_clear, 2));
 
   a_fade_start_ref: assert property (@(posedge clk) disable iff (!rst_n)
-    armed[0] && agc_fade_start |-> $past(agc_fade_ref_valid) && $past(agc_valid_s3));
+    armed[1] && agc_fade_start |-> $past(agc_fade_ref_valid) && $past(agc_valid_s3, 2));
 
   a_exit_idle: assert property (@(posedge clk) disable iff (!rst_n)
     !agc_fade |-> agc_fade_exit_count == 16'd0);
