@@ -137,6 +137,13 @@ one clock of a recurrence that a register cannot cut without changing what the
 reference tracks. The AGC figure moves between runs (0.39 and 0.06 ns for the same
 logic), so it only shows that the path sits at the clock.
 
+The fade detector now steps at edge 5 on registers of its edge-4 inputs, so the log2 of
+the block power ends at a register and the two averages have a clock of their own.
+Synthesized alone at 32 lanes under ``syn/lcr_margin.sdc``, which holds back 1.0 ns of
+the period, lcr_agc meets that aim with 0.39 ns to spare (latest path from G through the
+gain table to a lane product), and the path from the registered L through FA to REF
+with 0.40 ns.
+
 With these changes ``make synth`` of the whole block met the clock with 0.003 ns to spare
 (331,304 cells, 13,441 registers, 3.69 mm^2), and its latest path lies in lcr_pll, from
 delta to the integrator.
