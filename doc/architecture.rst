@@ -580,20 +580,8 @@ not, and no lock-lost event is raised for it. The pending slip flag is not clear
 * while clear, the lock flag is set when ``LB > 0`` and ``256 LA >= LOCK_ON LB``, and
   while set it is cleared when ``256 LA < LOCK_OFF LB``, both with the LA and LB of
   before this update;
-* a slip is one full turn of the averaged vector (SR, SI), which a pi slip of the
-  carrier makes because the detectors work on the square of the sample. The quadrant q
-  of the new (SR, SI) is 0 for SR >= 0 and SI >= 0, 1 for SR < 0 and SI >= 0, 2 for
-  SR < 0 and SI < 0, and 3 for SR >= 0 and SI < 0. The turn count T (3 bits signed)
-  adds the step from the quadrant Q of the previous update: +1 when q = Q + 1 mod 4, -1
-  when q = Q - 1 mod 4, and 0 when q = Q or when q is opposite Q, whose direction is
-  unknown. Then Q takes q. When T would reach +4 or -4, a positive or negative slip is
-  counted if the lock flag from before this update is set, and T becomes 0 either way.
-  A counter-clockwise turn is a positive slip (the phase error grew through pi/2). T
-  and Q are cleared with SR and SI.
-
-A vector that wavers across an axis adds steps of both signs, which cancel, so only a
-completed turn counts. The averaging must be short enough that the vector still turns
-during a fast slip, which is why the reset SLIP_SH is 4.
+* a slip is counted while locked when the new SR is negative and SI changes sign; from
+  SI >= 0 to SI < 0 is a positive slip (the phase error grew through pi/2).
 
 A slip sets a pending flag that goes out in the status of the next valid slot to pass
 edge 7 after it, and the flag is consumed there. If the output buffer then drops that

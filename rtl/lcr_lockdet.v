@@ -1,8 +1,7 @@
 // Lock and slip detectors of lcr_decide, updated at edge 8 from the block sums. LA and LB
 // average A and B, and the lock flag compares them with hysteresis, so no divider is
 // needed. SR and SI average A and C with a shorter time constant, and a slip is counted
-// while locked when that vector completes a full turn, tracked by quadrant steps. Both
-// detectors hold in holdover.
+// while locked when SR is negative and SI changes sign. Both detectors hold in holdover.
 
 module lcr_lockdet (
     input wire clk,
@@ -93,7 +92,6 @@ module lcr_lockdet (
   reg [ACC_W-1:0] dec_lb;
   reg [ACC_W-1:0] dec_sr;
   reg [ACC_W-1:0] dec_si;
-  reg [2:0] dec_turn;
 
   wire [ACC_W-1:0] la_next = average(dec_la, target_a, lock_sh);
   wire [ACC_W-1:0] lb_next = average(dec_lb, target_b, lock_sh);
@@ -111,23 +109,9 @@ module lcr_lockdet (
   wire lock_keep = la_level >= off_level;
   wire locked_next = dec_locked ? lock_keep : lock_set;
 
-  // quadrants before and after the update
-  // We read Q from the registered signs of SR and SI, which clear and hold along with it,
-  // so Q needs no register of its own.
-  wire [1:0] dec_quad = {dec_si[ACC_W-1], dec_sr[ACC_W-1] ^ dec_si[ACC_W-1]};
-  wire [1:0] quad_next = {si_next[ACC_W-1], sr_next[ACC_W-1] ^ si_next[ACC_W-1]};
-
-  // quarter step, none for an opposite quadrant
-  wire [1:0] quad_step = quad_next - dec_quad;
-  wire step_up = quad_step == 2'd1;
-  wire step_down = quad_step == 2'd3;
-
-  // turn count, one bit wider so that +4 can be seen
-  wire [3:0] turn_sum = {dec_turn[2], dec_turn} + {3'd0, step_up} - {3'd0, step_down};
-  wire turn_full = (turn_sum == 4'b0100) || (turn_sum == 4'b1100);
-  wire [2:0] turn_next = turn_full ? 3'd0 : turn_sum[2:0];
-  wire slip_found = dec_locked && turn_full;
-  wire slip_down = turn_sum[3];
+  // slip: SR negative after the update and SI crossing zero
+  wire si_cross = dec_si[ACC_W-1] ^ si_next[ACC_W-1];
+  wire slip_found = dec_locked && sr_next[ACC_W-1] && si_cross;
 
   wire update = dec_valid_s7 && !pll_lock_clear && !pll_hold;
 
@@ -137,21 +121,18 @@ module lcr_lockdet (
       dec_lb     <= {ACC_W{1'b0}};
       dec_sr     <= {ACC_W{1'b0}};
       dec_si     <= {ACC_W{1'b0}};
-      dec_turn   <= 3'd0;
       dec_locked <= 1'b0;
     end else if (pll_lock_clear) begin
       dec_la     <= {ACC_W{1'b0}};
       dec_lb     <= {ACC_W{1'b0}};
       dec_sr     <= {ACC_W{1'b0}};
       dec_si     <= {ACC_W{1'b0}};
-      dec_turn   <= 3'd0;
       dec_locked <= 1'b0;
     end else if (dec_valid_s7 && !pll_hold) begin
       dec_la     <= la_next;
       dec_lb     <= lb_next;
       dec_sr     <= sr_next;
       dec_si     <= si_next;
-      dec_turn   <= turn_next;
       dec_locked <= locked_next;
     end
   end
@@ -167,7 +148,7 @@ module lcr_lockdet (
       dec_lock_gained <= update && !dec_locked && locked_next;
       dec_lock_lost   <= update && dec_locked && !locked_next;
       dec_slip        <= update && slip_found;
-      dec_slip_neg    <= update && slip_found && slip_down;
+      dec_slip_neg    <= update && slip_found && dec_si[ACC_W-1];
     end
   end
 
@@ -179,7 +160,7 @@ module lcr_lockdet (
       dec_slip_pending_neg <= 1'b0;
     end else if (update && slip_found) begin
       dec_slip_pending     <= 1'b1;
-      dec_slip_pending_neg <= slip_down;
+      dec_slip_pending_neg <= dec_si[ACC_W-1];
     end else if (dec_slip_take) begin
       dec_slip_pending     <= 1'b0;
       dec_slip_pending_neg <= 1'b0;

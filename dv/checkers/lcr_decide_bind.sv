@@ -32,6 +32,5 @@ bind lcr_decide lcr_decide_checker #(
     .dec_la              (u_lockdet.dec_la),
     .dec_lb              (u_lockdet.dec_lb),
     .dec_sr              (u_lockdet.dec_sr),
-    .dec_si              (u_lockdet.dec_si),
-    .dec_turn            (u_lockdet.dec_turn)
+    .dec_si              (u_lockdet.dec_si)
 );

@@ -32,8 +32,7 @@ module lcr_decide_checker #(
     input logic [       27:0] dec_la,
     input logic [       27:0] dec_lb,
     input logic [       27:0] dec_sr,
-    input logic [       27:0] dec_si,
-    input logic [        2:0] dec_turn
+    input logic [       27:0] dec_si
 );
 
   // disable iff reads rst_n as a plain signal next to the design's asynchronous reset
@@ -186,71 +185,5 @@ module lcr_decide_checker #(
   a_slip_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
     (dec_valid_s6 && dec_slip_pending) ##1 armed |-> !dec_slip_pending || dec_slip);
-
-  // quadrant of (SR, SI), counter-clockwise from SR >= 0 and SI >= 0
-  function automatic logic [1:0] quadrant(input logic signed [27:0] sr,
-                                          input logic signed [27:0] si);
-    if (sr >= 0 && si >= 0) return 2'd0;
-    if (sr < 0 && si >= 0) return 2'd1;
-    if (sr < 0 && si < 0) return 2'd2;
-    return 2'd3;
-  endfunction
-
-  // An opposite quadrant gives no step, because its direction is unknown.
-  function automatic int quarter_step(input logic [1:0] from, input logic [1:0] to);
-    if (to == from + 2'd1) return 1;
-    if (to == from - 2'd1) return -1;
-    return 0;
-  endfunction
-
-  // detector state before the last edge
-  logic detector_update;
-  logic updated;
-  logic locked_before;
-  logic [1:0] quad_before;
-  int turn_before;
-  int turn_reached;
-  logic turn_full;
-
-  assign detector_update = dec_valid_s7 && !pll_hold && !pll_lock_clear;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      updated <= 1'b0;
-      locked_before <= 1'b0;
-      quad_before <= 2'd0;
-      turn_before <= 0;
-    end else begin
-      updated <= detector_update;
-      locked_before <= dec_locked;
-      quad_before <= quadrant(dec_sr, dec_si);
-      turn_before <= $signed(dec_turn);
-    end
-  end
-
-  always_comb begin
-    turn_reached = turn_before + quarter_step(quad_before, quadrant(dec_sr, dec_si));
-    turn_full = turn_reached == 4 || turn_reached == -4;
-  end
-
-  // slips as full turns of (SR, SI)
-  a_turn_range :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_turn != 3'b100);
-  a_turn_step :
-  assert property (@(posedge clk) disable iff (!rst_n) armed && updated |-> $signed(
-      dec_turn
-  ) == (turn_full ? 0 : turn_reached));
-  a_slip_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    armed && updated |-> dec_slip == (locked_before && turn_full)
-      && dec_slip_neg == (locked_before && turn_reached == -4));
-  a_turn_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!detector_update && !pll_lock_clear) ##1 armed |-> $stable(
-      dec_turn
-  ));
-  a_turn_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pll_lock_clear ##1 armed |-> dec_turn == 3'd0 && dec_sr == '0 && dec_si == '0);
 
 endmodule

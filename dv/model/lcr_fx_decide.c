@@ -86,36 +86,26 @@ static int64_t average(int64_t acc, int64_t sample, int shift)
     return lcr_fx_wrap(acc + lcr_fx_asr(sample - acc, shift), 28);
 }
 
-/* quadrant of (SR, SI), counter-clockwise from the first */
-static int quadrant(int64_t sr, int64_t si)
+static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
 {
-    if (si >= 0)
-        return sr >= 0 ? 0 : 1;
-    return sr < 0 ? 2 : 3;
-}
-
-void lcr_fx_decide_detect(lcr_fx_decide_t *dec, const lcr_fx_decide_t *cur, int clear, int hold)
-{
+    const lcr_fx_decide_t *cur = &fx->cur.dec;
     uint32_t cfg = cur->s7.cfg.reg[LCR_FX_CFG_LOCK];
     int lock_sh = (int)lcr_fx_field(cfg, 0, 4);
     int slip_sh = (int)lcr_fx_field(cfg, 4, 4);
     int64_t lock_on = lcr_fx_field(cfg, 8, 8);
     int64_t lock_off = lcr_fx_field(cfg, 16, 8);
-    int q, step, turn;
 
     dec->lock_gained = 0;
     dec->lock_lost = 0;
     dec->slip = 0;
     dec->slip_neg = 0;
 
-    if (clear) {
+    if (fx->cur.pll.lock_clear) {
         dec->la = dec->lb = dec->sr = dec->si = 0;
-        dec->turn = 0;
-        dec->quadrant = 0;
         dec->locked = 0;
         return;
     }
-    if (!cur->s7.valid || hold)
+    if (!cur->s7.valid || fx->cur.pll.state == LCR_FX_ST_HOLDOVER)
         return;
 
     dec->la = average(cur->la, cur->sum_a * 256, lock_sh);
@@ -130,27 +120,12 @@ void lcr_fx_decide_detect(lcr_fx_decide_t *dec, const lcr_fx_decide_t *cur, int 
     dec->lock_gained = !cur->locked && dec->locked;
     dec->lock_lost = cur->locked && !dec->locked;
 
-    /* quarter steps of the averaged vector, an opposite quadrant adds nothing */
-    q = quadrant(dec->sr, dec->si);
-    step = (q - cur->quadrant) & 3;
-    turn = cur->turn + (step == 1) - (step == 3);
-    dec->quadrant = q;
-    dec->turn = turn;
-    if (turn == 4 || turn == -4) {
-        dec->turn = 0;
-        if (cur->locked) {
-            dec->slip = 1;
-            dec->slip_neg = turn < 0;
-            dec->slip_pending = 1;
-            dec->slip_pending_neg = dec->slip_neg;
-        }
+    if (cur->locked && dec->sr < 0 && (cur->si < 0) != (dec->si < 0)) {
+        dec->slip = 1;
+        dec->slip_neg = cur->si < 0;
+        dec->slip_pending = 1;
+        dec->slip_pending_neg = dec->slip_neg;
     }
-}
-
-static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
-{
-    lcr_fx_decide_detect(dec, &fx->cur.dec, fx->cur.pll.lock_clear,
-                         fx->cur.pll.state == LCR_FX_ST_HOLDOVER);
 }
 
 static void decide_buffer(const lcr_fx_t *fx, lcr_fx_decide_t *dec)

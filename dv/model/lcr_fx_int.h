@@ -303,8 +303,6 @@ typedef struct {
     int64_t lb;
     int64_t sr;
     int64_t si;
-    int turn;                           /* quarter steps of (SR, SI), -3 to 3 */
-    int quadrant;
     int locked;
     int lock_gained;
     int lock_lost;
@@ -437,7 +435,6 @@ int64_t lcr_fx_pll_handoff_nu(int64_t nu, int32_t f_fll, int32_t step, uint32_t 
 int lcr_fx_pll_handoff_ack(const lcr_fx_state_t *st);
 void lcr_fx_fade_step(lcr_fx_agc_t *agc, const lcr_fx_agc_t *cur, int valid, int power_log2,
                      uint32_t fade_cfg, uint32_t exit_cfg, int take);
-void lcr_fx_decide_detect(lcr_fx_decide_t *dec, const lcr_fx_decide_t *cur, int clear, int hold);
 int lcr_fx_fll_reduce(int x);
 void lcr_fx_fll_pair(int re, int im, int prev_re, int prev_im, int *pair_re, int *pair_im);
 int32_t lcr_fx_fll_cordic(int64_t zr, int64_t zi);

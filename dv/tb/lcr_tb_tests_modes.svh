@@ -562,7 +562,7 @@
     write(R_KP_TRK, lcr_tb_reg_reset(int'(R_KP_TRK)));
     write(R_KI_TRK, lcr_tb_reg_reset(int'(R_KI_TRK)));
     write(R_COMP, lcr_tb_reg_reset(int'(R_COMP)));
-    // SR and SI must follow an 8-block ramp, so the slip average is shortened to SLIP_SH 2
+    // SR and SI must follow an 8-block ramp, which the reset SLIP_SH of 6 averages away
     write(R_LOCK_CFG, field_put(lcr_tb_reg_reset(int'(R_LOCK_CFG)), F_LOCK_SLIP_SH, 2));
     commit_loop(0, block);
     tick(500);
