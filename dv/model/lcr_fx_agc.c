@@ -1,4 +1,4 @@
-/* lcr_agc: gain application, block power and log-domain gain loop */
+/* lcr_agc: gain application, block power, log-domain gain loop and fade detector */
 #include <math.h>
 #include <string.h>
 
@@ -107,6 +107,8 @@ void lcr_fx_agc_reset(lcr_fx_agc_t *agc)
     memset(agc, 0, sizeof(*agc));
     memcpy(agc->s2.cfg.reg, lcr_fx_cfg_reset, sizeof(agc->s2.cfg.reg));
     agc->s3.cfg = agc->s2.cfg;
+    agc->fade_cfg_s4 = lcr_fx_cfg_reset[LCR_FX_CFG_FADE];
+    agc->fade_exit_s4 = lcr_fx_cfg_reset[LCR_FX_CFG_FADE_EXIT];
 }
 
 void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
@@ -136,7 +138,7 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         agc->power += cur->lane_power[k];
     }
 
-    /* edge 4: gain loop, settled and fade detectors */
+    /* edge 4: gain loop and settled detector */
     {
         const uint32_t *cfg = cur->s3.cfg.reg;
         uint32_t loop = cfg[LCR_FX_CFG_AGC_LOOP];
@@ -147,7 +149,6 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         uint32_t settle_n = lcr_fx_field(loop, 16, 16);
         uint32_t count = cur->settle_count;
         int valid = cur->s3.valid;
-        int take;
 
         if (valid && state != LCR_FX_ST_HOLDOVER) {
             int e;
@@ -162,10 +163,23 @@ void lcr_fx_agc_clock(const lcr_fx_t *fx, lcr_fx_state_t *next)
         agc->settle_count = count;
         agc->settled = count >= settle_n;
 
-        take = (agc->settled && !cur->settled && !cur->ref_valid) || fx->cur.dec.lock_gained;
-        lcr_fx_fade_step(agc, cur, valid, valid ? lcr_fx_agc_log2(cur->power) : 0,
-                         cfg[LCR_FX_CFG_FADE], cfg[LCR_FX_CFG_FADE_EXIT], take);
-        if (state == LCR_FX_ST_IDLE || restart) {
+        /* fade detector inputs */
+        agc->valid_s4 = valid;
+        agc->log2_s4 = valid ? lcr_fx_agc_log2(cur->power) : 0;
+        agc->settle_rise_s4 = agc->settled && !cur->settled;
+        agc->lock_gained_s4 = fx->cur.dec.lock_gained;
+        agc->fade_clear_s4 = state == LCR_FX_ST_IDLE || restart;
+        agc->fade_cfg_s4 = cfg[LCR_FX_CFG_FADE];
+        agc->fade_exit_s4 = cfg[LCR_FX_CFG_FADE_EXIT];
+    }
+
+    /* edge 5: fade detector, one clock behind the gain loop */
+    {
+        int take = (cur->settle_rise_s4 && !cur->ref_valid) || cur->lock_gained_s4;
+
+        lcr_fx_fade_step(agc, cur, cur->valid_s4, cur->log2_s4, cur->fade_cfg_s4,
+                         cur->fade_exit_s4, take);
+        if (cur->fade_clear_s4) {
             agc->ref_valid = 0;
             agc->fade = 0;
             agc->exit_count = 0;

@@ -178,6 +178,13 @@ typedef struct {
     int64_t power;
     uint32_t settle_count;
     int settled;
+    int valid_s4;                       /* fade detector inputs, registered at edge 4 */
+    int log2_s4;
+    int settle_rise_s4;
+    int lock_gained_s4;
+    int fade_clear_s4;
+    uint32_t fade_cfg_s4;
+    uint32_t fade_exit_s4;
     int64_t fade_avg;                   /* FA, 2^-10 log2 units */
     int64_t fade_ref;                   /* REF with LCR_FX_REF_FRAC more fraction bits */
     int ref_valid;

@@ -1246,7 +1246,7 @@ static void test_fade(void)
     p.ref = fx->cur.agc.fade_ref;
     p.fade = p.exit_count = p.start = p.end = 0;
 
-    /* the beat fed at cycle n passes edge 4 at the end of cycle n + 3 and shows in n + 4 */
+    /* the beat fed at cycle n passes edge 5 at the end of cycle n + 4 and shows in n + 5 */
     for (n = 0; n < 400; n++) {
         int low = n >= 10 && n < 200;
         int turned = n >= 200;
@@ -1260,7 +1260,7 @@ static void test_fade(void)
         fed[n & 7] = low;
         cycle();
         if (n >= 1) {
-            fade_predict(&p, level[fed[(n - 4) & 7]]);
+            fade_predict(&p, level[fed[(n - 5) & 7]]);
             mismatches += obs.agc_fade_start != p.start || obs.agc_fade_end != p.end ||
                           obs.agc_fade != p.fade;
         }
@@ -1301,6 +1301,148 @@ static void test_fade(void)
           (reg_read(LCR_FX_REG_INT_STATUS) >> LCR_FX_INT_FADE_START) & 3u, 3);
 }
 
+/* Fade detector timing against edge 5. A beat fed in cycle c passes edge 4 at the end of
+   cycle c + 3, so the detector steps on it at the end of c + 4 and its flags show in
+   c + 5. Inputs seen at edge 4 at the end of cycle x act at the end of x + 1 and show in
+   x + 2. AVG_SH is 0, so FA is 16 L of the last valid slot. */
+static void test_fade_timing(void)
+{
+    /* L of 32 lanes at I = 64, 32 and 16: 2^17, 2^15 and 2^13 */
+    enum { L_64 = 1088, L_32 = 960, L_16 = 832 };
+    const int64_t one = (int64_t)1 << LCR_FX_REF_FRAC;
+    int amplitude[64] = {0};
+    int n, settled_at = -1, gained_at = -1, restart_at = -1, idle_at = -1;
+    int ends = 0, hold_ok = 1, reference = 0;
+    uint32_t fades;
+
+    start();
+    apb(1, LCR_FX_REG_LOOP_CFG, 0x2, NULL, NULL);
+    apb(1, 0x024, 0, NULL, NULL);
+    apb(1, 0x028, 0, NULL, NULL);
+    apb(1, 0x048, (4u << 16) | (255u << 8) | 0x62u, NULL, NULL);
+    apb(1, 0x04C, 0x00408061u, NULL, NULL);
+    apb(1, 0x054, (15u << 20) | (0u << 16) | (21u << 8) | 128u, NULL, NULL);
+    apb(1, 0x058, 1, NULL, NULL);
+    apb(1, 0x05C, 8, NULL, NULL);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
+    for (n = 0; n < 10; n++)
+        cycle();
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+
+    /* settled rise: the reference shows one clock after settled */
+    for (n = 0; n < 200 && settled_at < 0; n++) {
+        set_beat(32);
+        reference = fx->cur.agc.ref_valid;
+        cycle();
+        if (obs.agc_settled)
+            settled_at = n;
+    }
+    check("settled", settled_at >= 0, 1);
+    check("no reference where settled shows", reference, 0);
+    check("reference a clock later", fx->cur.agc.ref_valid, 1);
+    check("reference at the settled level", fx->cur.agc.fade_ref, 16 * L_32 * one);
+    set_beat(64);
+    amplitude[0] = 64;
+    cycle();
+
+    /* lock gained: the reference moves to the slot at edge 4 one clock later */
+    for (n = 1; n < 64 && gained_at < 0; n++) {
+        amplitude[n] = 64;
+        cycle();
+        if (obs.dec_lock_gained)
+            gained_at = n;
+    }
+    check("lock gained", gained_at >= 0, 1);
+    check("lock gained on the raised level", gained_at >= 3 && amplitude[gained_at - 3] == 64, 1);
+    check("reference not taken where the pulse shows",
+          lcr_fx_asr(fx->cur.agc.fade_ref, LCR_FX_REF_FRAC) < 16 * L_64, 1);
+    cycle();
+    check("reference taken a clock after the pulse", fx->cur.agc.fade_ref, 16 * L_64 * one);
+    for (n = 0; n < 8; n++)
+        cycle();
+
+    /* one low slot: a fade of one clock, counted and in holdover one clock after it shows */
+    fades = fx->cur.csr.counter[LCR_FX_CNT_FADE];
+    for (n = 0; n < 10; n++) {
+        set_beat(n == 0 ? 16 : 64);
+        cycle();
+        check("one-slot fade flag", obs.agc_fade, n == 5);
+        check("one-slot fade start", obs.agc_fade_start, n == 5);
+        check("one-slot fade end", obs.agc_fade_end, n == 6);
+        check("one-slot holdover", obs.pll_hold, n == 6);
+        check("CNT_FADE one clock after the start", fx->cur.csr.counter[LCR_FX_CNT_FADE],
+              fades + (n >= 5));
+        check("FADE_START one clock after the start",
+              (fx->cur.csr.int_status >> LCR_FX_INT_FADE_START) & 1u, n >= 5);
+    }
+
+    /* a lasting drop: holdover, then the restart clears the fade one clock after it shows */
+    for (n = 0; n < 100 && restart_at < 0; n++) {
+        set_beat(16);
+        cycle();
+        ends += obs.agc_fade_end;
+        if (n == 4 || n == 5)
+            check("lasting fade rises at the slot's edge 5", obs.agc_fade, n == 5);
+        if (n == 5 || n == 6)
+            check("holdover a clock after the fade", obs.pll_hold, n == 6);
+        if (n > 6 && !obs.pll_hold && !obs.pll_agc_restart)
+            hold_ok = 0;
+        if (obs.pll_agc_restart)
+            restart_at = n;
+    }
+    check("restart from holdover", restart_at > 6 && hold_ok, 1);
+    check("fade where the restart shows", obs.agc_fade, 1);
+    set_beat(16);
+    cycle();
+    ends += obs.agc_fade_end;
+    check("fade held a clock after the restart", obs.agc_fade, 1);
+    check("reference cleared with the fade", fx->cur.agc.ref_valid, 0);
+    set_beat(16);
+    cycle();
+    ends += obs.agc_fade_end;
+    check("fade cleared two clocks after the restart", obs.agc_fade, 0);
+    check("no fade end from the restart", ends, 0);
+
+    /* settled again at the low level, the reference is taken again a clock later */
+    settled_at = -1;
+    for (n = 0; n < 200 && settled_at < 0; n++) {
+        set_beat(16);
+        reference = fx->cur.agc.ref_valid;
+        cycle();
+        if (obs.agc_settled)
+            settled_at = n;
+    }
+    check("settled after the restart", settled_at >= 0, 1);
+    check("no reference where the new settled shows", reference, 0);
+    check("reference taken again", fx->cur.agc.fade_ref, 16 * L_16 * one);
+    for (n = 0; n < 8; n++)
+        cycle();
+
+    /* a fade, then ENABLE clear: IDLE clears the fade one clock after the AGC sees it */
+    for (n = 0; n < 6; n++) {
+        set_beat(4);
+        cycle();
+    }
+    check("second fade", obs.agc_fade, 1);
+    apb(1, LCR_FX_REG_CTRL, 0, NULL, NULL);
+    for (n = 0; n < 20 && idle_at < 0; n++) {
+        cycle();
+        if (obs.pll_state == LCR_FX_ST_IDLE)
+            idle_at = n;
+    }
+    check("IDLE", idle_at >= 0, 1);
+    check("fade where IDLE shows", obs.agc_fade, 1);
+    ends = obs.agc_fade_end;
+    cycle();
+    ends += obs.agc_fade_end;
+    check("fade held a clock after IDLE", obs.agc_fade, 1);
+    cycle();
+    ends += obs.agc_fade_end;
+    check("fade cleared two clocks after IDLE", obs.agc_fade, 0);
+    check("no fade end from IDLE", ends, 0);
+    check("reference cleared by IDLE", fx->cur.agc.ref_valid, 0);
+}
+
 /* a fade that outlasts HOLD_LIMIT goes through AGC to FLL with the frequency kept */
 static void test_hold_limit(void)
 {
@@ -1337,11 +1479,13 @@ static void test_hold_limit(void)
         }
         if (hold_at >= 0 && n == hold_at + 41) {
             check("restart clears settled", obs.agc_settled, 0);
-            check("restart clears the fade", obs.agc_fade, 0);
+            check("fade held until the registered clear", obs.agc_fade, 1);
             check("restart clears the reference", fx->cur.agc.ref_valid, 0);
             check("old settled flag not taken", obs.pll_state, LCR_FX_ST_AGC);
             check("restart is one clock", obs.pll_agc_restart, 0);
         }
+        if (hold_at >= 0 && n == hold_at + 42)
+            check("restart clears the fade", obs.agc_fade, 0);
         if (hold_at >= 0 && n > hold_at + 41 && obs.agc_settled)
             settled_seen = 1;
         if (hold_at >= 0 && n > hold_at + 40 && obs.pll_state == LCR_FX_ST_FLL)
@@ -1395,6 +1539,7 @@ int main(void)
     test_handoff();
     test_handoff_waits();
     test_fade();
+    test_fade_timing();
     test_hold_limit();
     if (fx)
         lcr_fx_free(fx);
