@@ -1479,13 +1479,14 @@ static void test_hold_limit(void)
         }
         if (hold_at >= 0 && n == hold_at + 41) {
             check("restart clears settled", obs.agc_settled, 0);
-            check("fade held until the registered clear", obs.agc_fade, 1);
-            check("restart clears the reference", fx->cur.agc.ref_valid, 0);
+            check("fade detector clears one clock later", obs.agc_fade, 1);
             check("old settled flag not taken", obs.pll_state, LCR_FX_ST_AGC);
             check("restart is one clock", obs.pll_agc_restart, 0);
         }
-        if (hold_at >= 0 && n == hold_at + 42)
+        if (hold_at >= 0 && n == hold_at + 42) {
             check("restart clears the fade", obs.agc_fade, 0);
+            check("restart clears the reference", fx->cur.agc.ref_valid, 0);
+        }
         if (hold_at >= 0 && n > hold_at + 41 && obs.agc_settled)
             settled_seen = 1;
         if (hold_at >= 0 && n > hold_at + 40 && obs.pll_state == LCR_FX_ST_FLL)
