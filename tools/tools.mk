@@ -24,3 +24,43 @@ synth_run = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that 
 
 # $(call synth_summary,report_dir)
 synth_summary = python3 tools/timing_summary.py $(1)
+
+# layout and equivalence
+LAYOUT_EXE := $(shell command -v laypnr)
+EQUIV_CHECK := eqcheck
+
+# $(call layout_synth,top,lanes,sdc,netlist,stages_dir,report_dir,threads)
+layout_synth = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }; \
+  SYNTH_THREADS=$(7) $(SYNTHESIS) tools/synth_layout.tcl $(1) $(2) $(3) $(4) $(5) $(6) > $(6)/synth.log 2>&1
+
+# $(call layout_run,unit,netlist,sdc,config,work_dir,cores)
+# The netlist and SDC are placed as the flow's own synthesis results, and make is told
+# they are up to date, so the flow starts at the floorplan.
+layout_run = test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder"; exit 1; }; \
+  test -x "$(LAYOUT_EXE)" || { echo "laypnr is not on PATH"; exit 1; }; \
+  results=$(abspath $(5))/results/ihp-sg13g2/$(1)/base; mkdir -p $$results; \
+  cp $(2) $$results/1_2_yosys.v; cp $(3) $$results/1_2_yosys.sdc; \
+  env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS make -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath $(4)) WORK_HOME=$(abspath $(5)) FLOW_VARIANT=base \
+    UNIT=$(1) UNIT_NETLIST=$(abspath $(2)) LAYOUT_CORES=$(6) OPENROAD_EXE=$(LAYOUT_EXE) \
+    -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
+    $(abspath $(5))/logs/ihp-sg13g2/$(1)/base/6_report.log > $(5)/flow.log 2>&1
+
+# $(call equiv_ref,top,lanes,ref_file)
+equiv_ref = $(SYNTHESIS) ref --top $(1) $(if $(filter-out -,$(2)),-G LANES=$(2)) -I rtl/include -f $(RTL_F) --lib $(SLOW_LIB) \
+  --findings $(3).findings -o $(3) > $(3).log 2>&1
+
+# $(call equiv_run,top,folder,budget_s)
+# The checker refuses inputs in its working folder, so the reference, the routed netlist
+# and the synthesis stages lie in in/ below it. The kit's only flip-flop with a set is a
+# scan cell, so a register that resets to 1 holds its complement, and the pairing allows
+# that polarity. Its exit code and time go to files, and the summary judges them.
+equiv_run = cd $(2) && printf '%s\n' \
+  "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: $(1)" "verilog_design2_top: $(1)" \
+  "liberty_files: ['$(SLOW_LIB)']" "registers: paired" "polarity: either" \
+  "controls: plain" "golden_x: free" \
+  "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
+  "budget_wall_s: $(3)" "report_json: equiv.json" > equiv.yaml && \
+  start=$$(date +%s); $(EQUIV_CHECK) --config equiv.yaml > equiv.log 2>&1; echo $$? > equiv.rc; \
+  echo $$(( $$(date +%s) - start )) $(3) > equiv.time

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+"""Summarize the unit layouts and their equivalence checks, failing on any gap."""
+import re
+import sys
+from pathlib import Path
+
+MAX_CELLS = 40000
+EQUIV_RESULTS = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
+                 4: "job refused", 5: "could not run"}
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
+
+
+def layout_figures(flow, unit):
+    reports = flow / "reports" / "ihp-sg13g2" / unit / "base"
+    logs = flow / "logs" / "ihp-sg13g2" / unit / "base"
+    figures = {}
+    patterns = {
+        "cells": r"^cells (\d+)$",
+        "unrouted": r"^unrouted (\d+)$",
+        "area": r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$",
+    }
+    for corner in ("slow", "fast"):
+        for check in ("setup", "hold"):
+            patterns[f"{check} {corner}"] = rf"^{check} {corner} (-?[\d.]+)$"
+    lines = read(reports / "6_unit_figures.rpt").splitlines()
+    for line in lines:
+        if not any(re.match(pattern, line) for pattern in patterns.values()):
+            raise ReportError(f"6_unit_figures.rpt: cannot parse '{line}'")
+    for key, pattern in patterns.items():
+        found = [re.match(pattern, line) for line in lines]
+        found = [match for match in found if match]
+        if len(found) != 1:
+            raise ReportError(f"6_unit_figures.rpt: no single '{key}' line")
+        figures[key] = found[0].groups()
+
+    route_log = read(logs / "5_2_route.log")
+    counts = re.findall(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.", route_log)
+    if not counts:
+        raise ReportError("5_2_route.log has no final violation count")
+    drc_report = read(reports / "5_route_drc.rpt")
+    listed = len(re.findall(r"^\s*violation type:", drc_report, re.MULTILINE))
+    if listed != int(counts[-1]):
+        raise ReportError(f"router count {counts[-1]} and 5_route_drc.rpt ({listed}) disagree")
+    figures["drc"] = (counts[-1],)
+    seconds = read(flow / "seconds").strip()
+    if not seconds.isdigit():
+        raise ReportError(f"{flow}/seconds: cannot parse '{seconds}'")
+    figures["seconds"] = (seconds,)
+    return figures
+
+
+def equiv_result(folder):
+    rc_text = read(folder / "equiv.rc").strip()
+    time_text = read(folder / "equiv.time").split()
+    if not rc_text.isdigit() or len(time_text) != 2 or not all(t.isdigit() for t in time_text):
+        raise ReportError(f"{folder}: cannot parse equiv.rc or equiv.time")
+    read(folder / "equiv.log")
+    rc = int(rc_text)
+    return rc, int(time_text[0]), int(time_text[1])
+
+
+def main():
+    build = Path(sys.argv[1])
+    failed = []
+    header = (f"{'unit':<12} {'cells':>6} {'area um2':>9} {'util':>5} {'setup slow':>10} "
+              f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'unrouted':>8} {'drc':>4} "
+              f"{'layout':>7}  equivalence")
+    print(header)
+    for unit in sys.argv[2:]:
+        try:
+            figures = layout_figures(build / unit / "flow", unit)
+            rc, seconds, budget = equiv_result(build / unit / "equiv")
+        except ReportError as error:
+            print(f"{unit:<12} FAIL: {error}")
+            failed.append(unit)
+            continue
+        cells = int(figures["cells"][0])
+        area, util = figures["area"]
+        slacks = [float(figures[f"{check} {corner}"][0])
+                  for corner in ("slow", "fast") for check in ("setup", "hold")]
+        unrouted = int(figures["unrouted"][0])
+        drc = int(figures["drc"][0])
+        verdict = EQUIV_RESULTS.get(rc, f"exit {rc}")
+        print(f"{unit:<12} {cells:>6} {float(area):>9.0f} {util:>4}% {slacks[0]:>10.3f} "
+              f"{slacks[1]:>9.3f} {slacks[2]:>10.3f} {slacks[3]:>9.3f} {unrouted:>8} {drc:>4} "
+              f"{figures['seconds'][0]:>5} s  {verdict}, {seconds} s of {budget} s")
+        if (cells >= MAX_CELLS or min(slacks) < 0 or unrouted or drc or rc != 0
+                or seconds > budget):
+            failed.append(unit)
+    if failed:
+        print("failed: " + " ".join(failed))
+        return 1
+    print("all units pass")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
