@@ -20,6 +20,7 @@ include tools/tools.mk
 -include dv/tb/unit/unit.mk
 -include dv/formal/formal.mk
 -include dv/coverage/cov.mk
+-include syn/layout/layout.mk
 
 .PHONY: help lint test elab synth mutants clean lint-tables lint-verilator lint-slang
 
@@ -28,6 +29,7 @@ help:
 	@echo "make sim TEST=name [SEED=n DF_MHZ=x ESN0_DB=x BLT=x NSYM=n]"
 	@echo "make acquire-sweep     20-seed acquisition over +-300 MHz"
 	@echo "make synth             full-size synthesis and timing at 96 MHz"
+	@echo "make -j4 pnr           8-lane layout unit by unit, and equivalence of each"
 	@echo "make model-check       double-precision loop model self-check"
 
 $(BUILD):
