@@ -9,9 +9,10 @@ export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export VERILOG_FILES = $(UNIT_NETLIST)
 export SDC_FILE = $(LAYOUT_CONFIG_DIR)unit.sdc
 
-# both corners, hold repaired with margin
+# both corners, setup and hold repaired with margin
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
 
 # floorplan
 export CORE_UTILIZATION = 35

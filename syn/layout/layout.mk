@@ -11,26 +11,26 @@ LAYOUT_CONFIG := syn/layout/config.mk
 layout_lanes = $(if $(filter lcr_csr,$(1)),-,$(LAYOUT_LANES))
 LAYOUT_FLOW_RESULTS = $(LAYOUT_BUILD)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 
-# proof budget per unit, in seconds
+# proof budgets in seconds, RTL to synthesized netlist per unit, then to the routed one
 EQUIV_BUDGET_lcr_ingress := 600
 EQUIV_BUDGET_lcr_agc := 900
 EQUIV_BUDGET_lcr_doppler := 900
 EQUIV_BUDGET_lcr_nco_rot := 1200
-EQUIV_BUDGET_lcr_fll := 1200
-EQUIV_BUDGET_lcr_pll := 1200
-EQUIV_BUDGET_lcr_decide := 900
+EQUIV_BUDGET_lcr_fll := 1800
+EQUIV_BUDGET_lcr_pll := 1800
+EQUIV_BUDGET_lcr_decide := 1200
 EQUIV_BUDGET_lcr_csr := 600
+EQUIV_ROUTE_BUDGET := 600
 
 LAYOUT_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F)) $(wildcard rtl/include/*.vh)
 
-.PHONY: pnr pnr-synth pnr-layout pnr-equiv
+.PHONY: pnr pnr-synth pnr-layout
 
-pnr: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/equiv/equiv.rc)
+pnr: $(foreach unit,$(LAYOUT_UNITS),$(foreach step,rtl route,$(LAYOUT_BUILD)/$(unit)/equiv/$(step)/equiv.rc))
 	python3 tools/pnr_summary.py $(LAYOUT_BUILD) $(LAYOUT_UNITS)
 
 pnr-synth: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/syn/netlist.v)
 pnr-layout: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/flow/done)
-pnr-equiv: pnr
 
 # synthesis without register copies
 $(LAYOUT_BUILD)/%/syn/netlist.v: $(LAYOUT_RTL) $(LAYOUT_SDC) tools/synth_layout.tcl
@@ -46,10 +46,18 @@ $(LAYOUT_BUILD)/%/flow/done: $(LAYOUT_BUILD)/%/syn/netlist.v $(LAYOUT_CONFIG) $(
 	@echo $$(( $$(date +%s) - $$(cat $(@D)/start) )) > $(@D)/seconds
 	@touch $@
 
-# routed netlist against the unit's RTL
-$(LAYOUT_BUILD)/%/equiv/equiv.rc: $(LAYOUT_BUILD)/%/flow/done
+# The routed netlist is proved against the RTL in two steps: the RTL against the
+# synthesized netlist, with the synthesis stages as hints, and that netlist against the
+# routed one.
+$(LAYOUT_BUILD)/%/equiv/rtl/equiv.rc: $(LAYOUT_BUILD)/%/syn/netlist.v
 	@rm -rf $(@D); mkdir -p $(@D)/in
 	$(call equiv_ref,$*,$(call layout_lanes,$*),$(@D)/in/ref.v) || { cat $(@D)/in/ref.v.log; exit 1; }
-	cp $(call LAYOUT_FLOW_RESULTS,$*)/6_final.v $(@D)/in/net.v
+	cp $< $(@D)/in/net.v
 	cp -r $(LAYOUT_BUILD)/$*/syn/stages $(@D)/in/stages
-	$(call equiv_run,$*,$(@D),$(EQUIV_BUDGET_$*))
+	$(call equiv_rtl,$*,$(@D),$(EQUIV_BUDGET_$*))
+
+$(LAYOUT_BUILD)/%/equiv/route/equiv.rc: $(LAYOUT_BUILD)/%/flow/done
+	@rm -rf $(@D); mkdir -p $(@D)/in
+	cp $(LAYOUT_BUILD)/$*/syn/netlist.v $(@D)/in/syn.v
+	cp $(call LAYOUT_FLOW_RESULTS,$*)/6_final.v $(@D)/in/net.v
+	$(call equiv_netlists,$*,$(@D),$(EQUIV_ROUTE_BUDGET))
