@@ -70,18 +70,17 @@ def equiv_result(folder):
 
 def main():
     build = Path(sys.argv[1])
-    failed = []
-    header = (f"{'unit':<12} {'cells':>6} {'area um2':>9} {'util':>5} {'setup slow':>10} "
-              f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'unrouted':>8} {'drc':>4} "
-              f"{'layout':>7}  equivalence")
-    print(header)
-    for unit in sys.argv[2:]:
+    units = sys.argv[2:]
+    failed = set()
+    print(f"{'unit':<12} {'cells':>6} {'area um2':>9} {'util':>5} {'setup slow':>10} "
+          f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'unrouted':>8} {'drc':>4} "
+          f"{'layout':>7}")
+    for unit in units:
         try:
             figures = layout_figures(build / unit / "flow", unit)
-            rc, seconds, budget = equiv_result(build / unit / "equiv")
         except ReportError as error:
             print(f"{unit:<12} FAIL: {error}")
-            failed.append(unit)
+            failed.add(unit)
             continue
         cells = int(figures["cells"][0])
         area, util = figures["area"]
@@ -89,15 +88,30 @@ def main():
                   for corner in ("slow", "fast") for check in ("setup", "hold")]
         unrouted = int(figures["unrouted"][0])
         drc = int(figures["drc"][0])
-        verdict = EQUIV_RESULTS.get(rc, f"exit {rc}")
         print(f"{unit:<12} {cells:>6} {float(area):>9.0f} {util:>4}% {slacks[0]:>10.3f} "
               f"{slacks[1]:>9.3f} {slacks[2]:>10.3f} {slacks[3]:>9.3f} {unrouted:>8} {drc:>4} "
-              f"{figures['seconds'][0]:>5} s  {verdict}, {seconds} s of {budget} s")
-        if (cells >= MAX_CELLS or min(slacks) < 0 or unrouted or drc or rc != 0
-                or seconds > budget):
-            failed.append(unit)
+              f"{figures['seconds'][0]:>5} s")
+        if cells >= MAX_CELLS or min(slacks) < 0 or unrouted or drc:
+            failed.add(unit)
+
+    print()
+    print(f"{'unit':<12} {'RTL to synthesis':<34} synthesis to routed")
+    for unit in units:
+        results = []
+        for step in ("rtl", "route"):
+            try:
+                rc, seconds, budget = equiv_result(build / unit / "equiv" / step)
+            except ReportError as error:
+                results.append(f"FAIL: {error}")
+                failed.add(unit)
+                continue
+            results.append(f"{EQUIV_RESULTS.get(rc, f'exit {rc}')}, {seconds} s of {budget} s")
+            if rc != 0 or seconds > budget:
+                failed.add(unit)
+        print(f"{unit:<12} {results[0]:<34} {results[1]}")
+
     if failed:
-        print("failed: " + " ".join(failed))
+        print("failed: " + " ".join(unit for unit in units if unit in failed))
         return 1
     print("all units pass")
     return 0

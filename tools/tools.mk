@@ -50,17 +50,25 @@ layout_run = test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow
 equiv_ref = $(SYNTHESIS) ref --top $(1) $(if $(filter-out -,$(2)),-G LANES=$(2)) -I rtl/include -f $(RTL_F) --lib $(SLOW_LIB) \
   --findings $(3).findings -o $(3) > $(3).log 2>&1
 
-# $(call equiv_run,top,folder,budget_s)
-# The checker refuses inputs in its working folder, so the reference, the routed netlist
-# and the synthesis stages lie in in/ below it. The kit's only flip-flop with a set is a
-# scan cell, so a register that resets to 1 holds its complement, and the pairing allows
-# that polarity. Its exit code and time go to files, and the summary judges them.
-equiv_run = cd $(2) && printf '%s\n' \
-  "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-  "verilog_design1_top: $(1)" "verilog_design2_top: $(1)" \
-  "liberty_files: ['$(SLOW_LIB)']" "registers: paired" "polarity: either" \
-  "controls: plain" "golden_x: free" \
-  "coarse_cells: true" "clock: ['clk']" "hints: ['in/stages']" \
-  "budget_wall_s: $(3)" "report_json: equiv.json" > equiv.yaml && \
-  start=$$(date +%s); $(EQUIV_CHECK) --config equiv.yaml > equiv.log 2>&1; echo $$? > equiv.rc; \
-  echo $$(( $$(date +%s) - start )) $(3) > equiv.time
+# $(call equiv_rtl,top,folder,budget_s)
+# The checker refuses inputs in its working folder, so the reference, the netlist and the
+# synthesis stages lie in in/ below it. The kit's only flip-flop with a set is a scan
+# cell, so a register that resets to 1 holds its complement, and the pairing allows that
+# polarity.
+equiv_rtl = printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+  $(call equiv_common,$(1),$(3)) "coarse_cells: true" "hints: ['in/stages']" > $(2)/equiv.yaml && \
+  $(call equiv_exec,$(2),$(3))
+
+# $(call equiv_netlists,top,folder,budget_s)
+# the synthesized netlist in/syn.v against the routed one in/net.v
+equiv_netlists = printf '%s\n' "input_paths:" "  - ['in/syn.v']" "  - ['in/net.v']" \
+  $(call equiv_common,$(1),$(3)) > $(2)/equiv.yaml && \
+  $(call equiv_exec,$(2),$(3))
+
+equiv_common = "verilog_design1_top: $(1)" "verilog_design2_top: $(1)" \
+  "liberty_files: ['$(SLOW_LIB)']" "registers: paired" "polarity: either" "controls: plain" \
+  "golden_x: free" "clock: ['clk']" "budget_wall_s: $(2)" "report_json: equiv.json"
+
+# The exit code and the time go to files, and the summary judges them.
+equiv_exec = cd $(1) && start=$$(date +%s); $(EQUIV_CHECK) --config equiv.yaml > equiv.log 2>&1; \
+  echo $$? > equiv.rc; echo $$(( $$(date +%s) - start )) $(2) > equiv.time
