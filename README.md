@@ -82,6 +82,7 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | 4 pull-in, PLL alone, BLT 0.001 | within 2x of (8) | 5 MHz: 13.2 us against 14.4 us (0.92); 10 MHz: 68.3 us against 57.4 us (1.19) | `make sim TEST=pullin DF_MHZ=5` and `DF_MHZ=10` (BLT 0.001, 10 dB, seeds 21 and 22) |
 | 4 pull-in, serial loop of the reference | reported | 0.81 and 0.80 of (8) | `build/lcr_ref --pll-only --blt 0.001 --df 5e6 --esn0 10 --report pullin --model serial` |
 | clock | 96 MHz, IHP SG13G2 slow corner | met by +0.08 ns (synthesis layout estimate), 333,496 cells, area 3.69 mm^2 | `make synth` |
+| layout, 8-lane units | every net routed, no DRC violation, no negative slack at the slow and fast corners | met in all 8 units, worst setup +0.043 ns (lcr_ingress, slow), worst hold +0.167 ns (lcr_pll, fast), largest unit 32,600 cells | `make -j4 pnr` |
 | coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.6 % branches, 51 of 51 cover points | `make coverage` |
 | formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
 | mutants | 30 one-line faults, at most two waived | 25 caught by a test, 4 proved equal by eqy, 1 waived | `make mutants` |
@@ -97,12 +98,15 @@ critical Es/N0 at BLT 0.0005 is -11.5 dB, where the reference observes about -8 
 Each line is a check that was not run, a target that was missed or a weakness that is
 known, with its reason.
 
-- Layout (`make pnr`) has not been run. It is a release step outside the per-landing CI,
-  and the flow configuration for the 8-lane layout is not written yet. Hold slack and the
-  fast corner are therefore unmeasured.
-- No equivalence check of a synthesized or routed netlist has been run. An earlier
-  attempt on lcr_pll alone ended undecided after its time budget, and synthesis now
-  copies registers, which needs the two-step proof described in `tools/README.rst`.
+- Layout (`make pnr`) runs unit by unit at 8 lanes, not on the whole block, because the
+  block is too large for one run (see `doc/timing.rst`). It is a release step outside the
+  per-landing CI. The full-size netlist of `make synth`, with its register copies, has
+  not been proved equivalent.
+- `make pnr` fails on equivalence: the proofs of the RTL against the synthesized netlist
+  of lcr_fll, lcr_pll and lcr_decide give no answer within their budgets (1800, 1800 and
+  1200 s). The other five units are proved from RTL to routed netlist, and the step from
+  synthesized to routed netlist is proved for all eight. lcr_obuf and lcr_lockdet alone
+  prove in seconds, so splitting the proof along kept module boundaries is the next step.
 - The synthesized netlist has not been simulated, neither with a top-level test nor from
   an unknown start state.
 - The full-size synthesis meets 96 MHz by only 0.08 ns in its layout estimate, and it
