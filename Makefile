@@ -20,6 +20,7 @@ include tools/tools.mk
 -include dv/tb/unit/unit.mk
 -include dv/formal/formal.mk
 -include dv/coverage/cov.mk
+-include syn/layout/layout.mk
 
 .PHONY: help lint test elab synth gls mutants clean lint-tables lint-verilator lint-slang
 
@@ -29,6 +30,7 @@ help:
 	@echo "make acquire-sweep     20-seed acquisition over +-300 MHz"
 	@echo "make synth             full-size synthesis and timing at 96 MHz"
 	@echo "make gls               smoke test on the 8-lane netlist, from random and unknown starts"
+	@echo "make -j4 pnr           8-lane layout unit by unit, and equivalence of each"
 	@echo "make model-check       double-precision loop model self-check"
 
 $(BUILD):
