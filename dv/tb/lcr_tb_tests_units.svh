@@ -61,6 +61,8 @@
     end
   endtask
 
+  // Limits are in clocks. Acquisition takes a number of symbols, so a wait for lock
+  // after an FLL entry scales with 32 / LANES.
   task automatic wait_in_lock(input longint limit, input string why);
     longint waited = 0;
     while (!(dut.dec_locked === 1'b1 && (int'(dut.pll_state) == ST_PLL_ACQ
@@ -996,7 +998,7 @@
     check(field_get(status, F_STATUS_STALE) == 1, "STATUS.STALE clear after the holdover limit");
     read(R_INT_STATUS, value);
     check((value & mask(F_INT_FADE_END)) == 0, "the AGC restart raised FADE_END");
-    wait_in_lock(80000, "lock after the long fade");
+    wait_in_lock(80000 * 32 / LANES, "lock after the long fade");
     lock_cycle = cycle;
     tick(4);
     check(dut.pll_stale === 1'b0, "STALE still set after lock");
@@ -1027,7 +1029,7 @@
     wait_state(ST_AGC, hold_limit + 100, "holdover limit on the lasting drop");
     restart_cycle = cycle;
     wait_state(ST_FLL, 20000, "AGC after the lasting drop");
-    wait_in_lock(80000, "lock on the weaker signal");
+    wait_in_lock(80000 * 32 / LANES, "lock on the weaker signal");
     lock_cycle = cycle;
     check(enable_reg == enable_before && enable_reg, "ENABLE changed during the lasting drop");
     tick(300);
