@@ -68,6 +68,7 @@ synth: | $(BUILD)
 	@mkdir -p $(BUILD)/synth
 	$(call synth_run,$(RTL_F),$(TOP),syn/lcr_margin.sdc,$(BUILD)/synth/lcr_top.v,$(BUILD)/synth,) || { tail -n 40 $(BUILD)/synth/synth.log; exit 1; }
 	$(call synth_summary,$(BUILD)/synth)
+	@echo "synthesis aimed 1.0 ns inside the period (syn/lcr_margin.sdc), so each path has its slack above plus 1.0 ns"
 
 # Netlist simulation: the 8-lane build is synthesized and the smoke test runs on its
 # netlist, compared with the model at the ports every clock. The first run starts the
