@@ -3,201 +3,103 @@ Timing
 
 The block runs on one 96 MHz clock (10.42 ns) and is synthesized for IHP SG13G2 at the
 slow corner (1.08 V, 125 C) with ``make synth``. The constraints are in ``syn/lcr.sdc``:
-30 % of the period outside the block on every data port, a minimum delay of 0.2 ns, and
-false paths from the reset and the PPS input, which both enter through synchronizers.
+30 % of the period outside the block on every data port, a minimum delay of 0.2 ns, a
+clock uncertainty of 0.25 ns, and false paths from the reset and the PPS input, which
+both enter through synchronizers.
+
+Synthesis spends any slack a path has on area, so a design synthesized for 10.42 ns
+shows every long path a little inside the clock, however short its quickest form would
+be. ``make synth`` therefore synthesizes against ``syn/lcr_margin.sdc``, which is
+``lcr.sdc`` with 1.0 ns of the period held back as extra clock uncertainty. A clock met
+there leaves every path at least 1.0 ns of setup slack against ``lcr.sdc``, and the slack
+it reports is the margin beyond that 1.0 ns.
 
 Result
 ------
 
-``make synth`` on the full design (32 lanes) gives the following figures. The slack is
-the synthesis tool's estimate after its own repair, with wires, a clock tree and port
-buffers estimated. The layout figures of the 8-lane units are in the next section.
+``make synth`` on the full design (32 lanes) gives the figures below. The slack is the
+synthesis estimate after its own repair, with wires, a clock tree and port buffers
+estimated. Layout figures, which are real, are in the last section.
 
-==========================  ============================
-figure                      value
-==========================  ============================
-cells                       333,496
-registers                   12,922
-area                        3.69 mm^2
-setup slack, slow corner    +0.08 ns
-latest path                 lcr_fll edge 6 pair product to the edge-7 block sum
-==========================  ============================
+==========================================  ==============================================
+figure                                      value
+==========================================  ==============================================
+cells                                       328,265
+registers                                   14,459
+area                                        3.69 mm^2
+setup slack beyond the 1.0 ns margin        +0.11 ns, so every path has at least 1.11 ns
+latest path                                 lcr_pll, the older part of D at edge 7 to nu
+loop recurrence (delta back to itself)      not among the latest paths, so above +0.23 ns
+                                            beyond the margin (at least 1.23 ns)
+detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above +0.23 ns
+                                            beyond the margin (at least 1.23 ns)
+==========================================  ==============================================
 
-The endpoints with the least slack before repair show where the long paths are. These
-figures are taken with ideal clocks and fan-out wires only, so they read lower than the
-repaired estimate, and their order is what matters.
+The estimate reports only its latest paths, so the recurrence and the detector path are
+bounded rather than measured there. lcr_pll synthesized alone at 32 lanes gave the
+recurrence itself, with the other paths cut, about 1.7 ns to spare (it met an 8.92 ns
+period with +0.22 ns).
 
-=====================================================  ===========================
-endpoint                                               start
-=====================================================  ===========================
-``u_fll.fll_handoff_step``                             FLL commit marker at edge 7
-``u_fll.fll_sum_s7``                                   FLL pair products at edge 6
-``u_pll.g_lane[*].u_det.pll_eps_s6``                   rotated samples at edge 5
-=====================================================  ===========================
+Cells by unit, with each gate counted in the unit whose registers it feeds:
+
+=================  =======
+unit               cells
+=================  =======
+lcr_ingress          2,055
+lcr_agc             43,781
+lcr_doppler          4,692
+lcr_nco_rot         87,223
+lcr_fll             71,367
+lcr_pll             84,963
+lcr_pll_det         48,331  (within lcr_pll, 32 lanes)
+lcr_pll_loop        35,416  (within lcr_pll)
+lcr_decide          26,956
+lcr_csr              4,222
+top glue             3,006
+=================  =======
+
+Before this work the block took 333,496 cells and met 10.42 ns by only 0.08 ns, with its
+worst paths in the FLL and the detector. lcr_decide lost its own squares (38,280 to
+26,956 cells), because lcr_pll now forms the lane products that the lock detector
+shares, and the FLL took narrower squares. lcr_pll grew by the prepared gain products
+and the wider filter sums.
 
 How it was closed
 -----------------
 
-The first full synthesis missed the clock by 0.89 ns on the path from the rotator's
-output register into the tanh detector of lcr_pll. We removed the negation of I ahead of
-the tanh table: the table address is now the sign-folded value of ``I >>> 2``, and the
-case that needs one more step comes from a second column of the same table
-(``value_next``). That brought the miss down to 0.50 ns. The rest was wire load, because
-every rotated sample feeds the detector, the decisions and the FLL of its lane, so
-synthesis now copies registers whose fan-out passes 6. With that the clock is met.
+The rotated samples feed the detector, the decisions and the FLL of every lane, so
+synthesis copies registers whose fan-out passes 6. The detector folds the sign of I into
+the table address rather than negating I, and takes the case that needs one more step
+from a second column of the tanh table. Its rounding bias now sits in the product's
+adder tree, and b and c come from the linear detector's I Q sum.
 
-The loop recurrence
--------------------
+The loop filter step at edge 8 feeds the next step through delta, so it must close in
+one clock. The gains are multiplied into HP and HI at edge 7 from configuration products
+prepared ahead, so edge 8 holds one product of the newest step. The part of D without
+the newest step is recoded into radix-4 digits at edge 7, and the newest step is recoded
+from ``delta_next`` into digit registers that load with delta, so both enter the filter
+sums as rows picked by registers. TP and TI are each one 61-bit adder tree, and the
+exponent shift comes after the sum. Shifting HP and HI at edge 7 instead made the trees
+92 bits wide, closed about 0.4 ns later and took 12,000 more cells.
 
-The filter step at edge 8 feeds the next step through delta, so the loop filter must
-close in one clock. The gains are multiplied into HP and HI at edge 7, so edge 8 holds
-one product of the newest step. We also keep the Booth recoding of that product off the
-path. The part of D without the newest step is recoded into radix-4 digits at edge 7,
-and the newest step is recoded from ``delta_next`` into digit registers that load with
-delta, so both enter the filter sums as rows picked by registers. TP and TI are each one
-61-bit adder tree of these rows, the gain product and the rounding bit, and the exponent
-shift comes after the sum. Shifting HP and HI at edge 7 instead makes the trees 92 bits
-wide, and with synthesis choosing the recoding itself that version closed the
-recurrence about 0.4 ns later and took 12,000 more cells than the shift after the sum.
+The FLL carries no latency requirement, so work moved between its clocks without any
+signal that leaves it changing. Edge 7 holds sums over groups of eight lanes and edge 8
+adds the groups into the window. The solver takes ``|ZR|`` and ``|ZI|`` once and shares
+them between its shift and the coherence gate, the last two CORDIC steps share a clock,
+and the clock this frees prepares the gate, the threshold compare and the step. The
+update stays at w + 20. Each lane keeps -Re u and Im u in 12 bits, which holds them
+exactly, so the three squares take 12-bit operands.
 
-Synthesis spends area on a path only until it meets the clock, so at 10.42 ns every long
-path reads a slack near zero. We therefore measured the margin of lcr_pll, synthesized
-alone at 32 lanes with the register copies of ``make synth``, by lowering the clock
-period and keeping the input delay at 3.13 ns:
+The units around the loop were cut the same way, with every unit-boundary signal and port
+unchanged. The block counter of lcr_ingress and the event counters of lcr_csr count in
+two halves with a registered carry, the Doppler accumulator steps in two 26-bit halves,
+lcr_csr decodes every access from its address register and reads through a registered
+one-hot select, and lcr_nco_rot registers each lane's table address as a column and a
+one-hot row, so the rotator reads 16 small row tables. The last path short of the margin
+ran from the AGC's block power through the log2, the short average and the fade
+reference. The fade detector now steps at edge 5 on registers of its edge-4 inputs, which
+the specification states, and lcr_agc alone then met the margin with 0.39 ns to spare.
 
-=================================================  =========  ==============
-paths                                              period     worst slack
-=================================================  =========  ==============
-delta and its digit registers to delta, digits,    8.92 ns    +0.22 ns
-dv and nu (the others cut as false paths)
-every other path except the lane detectors         9.42 ns    +0.13 ns
-=================================================  =========  ==============
-
-The recurrence thus has about 1.7 ns to spare at 96 MHz and the rest of lcr_pll more
-than 1.1 ns. At 10.42 ns the unit takes 71,600 cells.
-
-Each unit was also synthesized alone at 96 MHz by its designer. In that setting the
-input ports carry 30 % of the period as input delay, which is pessimistic for inputs
-that come from registers of other units, and lcr_nco_rot missed by 0.43 ns there. Inside
-the block those inputs come straight from registers.
-
-Units around the loop
----------------------
-
-Synthesis spends any slack a path has on area, so a long carry chain or a deep table ends
-close to zero slack however fast its quickest form would be. Only a register that cuts
-the chain leaves margin. We cut the long chains of ingress, the Doppler unit, the
-register block and the table read with registers that leave every unit-boundary signal
-and port as it was in every clock, so the specification and the model are unchanged.
-
-* lcr_ingress counts the 48-bit block counter in two halves. The upper half takes its
-  carry from a register that is set when the lower half is one short of all ones.
-* lcr_doppler steps the ephemeris accumulator in two 26-bit halves. The lower half runs
-  one step ahead and registers the carry it passes up, and a new segment loads that first
-  step from the queue head. The late-segment test is built from four 12-bit compares.
-* lcr_csr decodes every access from the address register that the read mux already used,
-  because APB holds paddr there in the access phase, reads through a registered one-hot
-  select and takes the CMD address and idle-commit terms one clock ahead. The event
-  counters count in two halves like the block counter.
-* lcr_nco_rot registers the table address of each lane as its column (the low four
-  bits) and a one-hot row, decoded at the end of the lane-phase stage. The rotator reads
-  16 small row tables on the column and picks one with the row. The quarter-wave table
-  read as a whole took about 9.3 ns in its smallest form, and this costs 386 registers
-  and 4 % of the unit's area.
-
-Each unit was synthesized alone at 32 lanes under ``syn/lcr.sdc`` with the settings of
-``make synth``, and the table gives the repaired estimate for the latest path of each
-kind. A unit alone sees 30 % of the period as input delay on every port. The inputs
-marked (r) come from registers of other units inside the block, which gives their paths
-about 2 ns more than the figure. The APB ports of lcr_csr are ports of the block, so their
-figures stand.
-
-===========  =========================================  ======  =====
-unit         latest path                                before  after
-===========  =========================================  ======  =====
-lcr_ingress  block counter, register to register        0.27    4.35
-lcr_doppler  accumulator, register to register          0.13    1.40
-lcr_doppler  ``ing_blk_s1`` (r) to the queue            0.02    0.02
-lcr_csr      APB input to a register                    0.07    1.19
-lcr_csr      APB input to ``pslverr``                   0.79    1.03
-lcr_csr      address register to ``prdata``             0.37    1.60
-lcr_csr      register to register                       2.08    3.81
-lcr_agc      block power to the fade reference          0.39    0.06
-lcr_agc      ``ing_data_s1`` (r) to a lane power        0.81    0.87
-lcr_nco_rot  lane index to the table register           0.57    --
-lcr_nco_rot  table value to the rotated sample          --      0.75
-lcr_nco_rot  ``f_fll`` (r) to a lane index              0.31    0.30
-===========  =========================================  ======  =====
-
-Two paths are still short of 1 ns. The products of lcr_rotator after edge 4 have become
-the latest path of lcr_nco_rot, two 11 by 9 bit products with their sum, rounding and
-saturation in one clock. The fade reference of lcr_agc adds a shifted difference to its
-33-bit value right after the short average has taken the new block, two carry chains in
-one clock of a recurrence that a register cannot cut without changing what the
-reference tracks. The AGC figure moves between runs (0.39 and 0.06 ns for the same
-logic), so it only shows that the path sits at the clock.
-
-The fade detector now steps at edge 5 on registers of its edge-4 inputs, so the log2 of
-the block power ends at a register and the two averages have a clock of their own.
-Synthesized alone at 32 lanes under ``syn/lcr_margin.sdc``, which holds back 1.0 ns of
-the period, lcr_agc meets that aim with 0.39 ns to spare (latest path from G through the
-gain table to a lane product), and the path from the registered L through FA to REF
-with 0.40 ns.
-
-With these changes ``make synth`` of the whole block met the clock with 0.003 ns to spare
-(331,304 cells, 13,441 registers, 3.69 mm^2), and its latest path lies in lcr_pll, from
-delta to the integrator.
-
-The FLL
--------
-
-The FLL carries no latency requirement, so we moved work between its clocks without
-changing any signal that leaves it. Edge 7 no longer holds a 32-lane tree. It holds the
-sums of the three squares over groups of eight lanes, and edge 8 adds the groups into
-the window together with the differences that form ZRb, ZIb and ZMb. The solver takes
-``|ZR|`` and ``|ZI|`` once, in the first clock after the window closes, and both the
-normalising shift and the coherence gate start from those registers. The last two
-CORDIC steps share a clock, because the last one needs only the sign of y, and the
-clock that this frees prepares the gate, the threshold compare and the step for the
-update. The update itself stays at w + 20.
-
-The settings are held in ``lcr_commit_reg`` copies that load as the marker leaves edge
-6, one clock before the marker's own s7 clock. The update then reads its settings from
-registers, and the preparing clock reads the values that the update clock will see.
-This relies on the CSR holding every shadow register while a commit is in flight, and
-the unit testbench commits new settings during solves and on update edges to check it.
-
-Each lane now keeps -Re u and Im u in 12 bits, which holds them exactly (Re u lies
-within -1984..2048, so its negation fits, and Im u within -2016..2016), and the three
-squares take 12-bit operands in place of 13-bit ones.
-
-We measured lcr_fll synthesized alone at 32 lanes with ``syn/lcr.sdc`` and the register
-copies of ``make synth``:
-
-==========================================  ===========  ===========
-figure                                      before       after
-==========================================  ===========  ===========
-cells                                       71,148       64,073
-registers                                   5,290        5,252
-area                                        0.918 mm^2   0.847 mm^2
-setup slack                                 +0.24 ns     +0.21 ns
-setup slack, closing at 90 % of the period  +1.08 ns     +1.24 ns
-setup slack, closing at 80 % of the period  +1.74 ns     +2.22 ns
-==========================================  ===========  ===========
-
-Note that synthesis spends every path's spare time on area until the path just meets
-the clock, so a unit synthesized for 10.42 ns shows about 0.2 ns of slack whatever its
-depth (a 40-bit adder between two registers ends 0.02 ns inside the clock, a 24-bit one
-2.5 ns inside). The margin of the structure shows only when synthesis is asked to close
-at a shorter period. At 80 % of the period the old FLL stopped short at the 32-lane
-tree, while the new one met that period. Most of the registers are copies of the pair
-registers, whose bits each feed a square.
-
-In the full design (``make synth``) the change took the block from 333,496 to 327,977
-cells and from 3.69 to 3.64 mm^2, with the clock met by +0.03 ns. The latest path after
-repair is then in lcr_pll (delta to the integrator step), and the FLL's magnitude
-registers head the list of endpoints before repair, as a 40-bit negation that synthesis
-built small.
 Layout
 ------
 
