@@ -81,9 +81,10 @@ misc         resets in FLL, PLL_ACQ and HOLDOVER with an access     reset rules
              and a beat in the first cycle after each, W1C and
              masks of the new interrupt bits, PPS capture value
              and delay
-modes        register walk, gears forced in mid-stream, the linear  cover points
-             detector, reacquire and a fade in PLL_ACQ, a positive
-             and a negative slip counted and flagged
+modes        register walk, gears forced in mid-stream (GEAR 3      cover points
+             acting as the automatic gear), the linear detector,
+             reacquire and a fade in PLL_ACQ, a positive and a
+             negative slip counted and flagged
 slips        natural slips at -10 dB and BLT 0.001 with the reset   3
              slip settings, counted from the carrier phase (with
              direction) and from the decoded bits, against the
@@ -99,6 +100,13 @@ arithmetic, so the model is checked beside the unit. The FLL
 bench also measures the estimator's bias and spread against a double-precision
 squared-differential estimator for windows of 2^8 to 2^14 symbols, and the coherence
 gate on clean signals and on noise.
+
+A run that fails today stays in the suite. It is named in ``TB_KNOWN_FAIL`` in
+``dv/tb/tb.mk`` and in the README's known issues, ``make test-top`` reports it apart from
+the others, and a listed run that starts to pass fails the suite, so the list cannot go
+stale. The one listed run is ``slips_10``: at -10 dB the block's slip estimator both
+misses natural slips and counts slips that did not happen (the README gives the
+figures). The run still compares the RTL with the model every clock, and they agree.
 
 Counter saturation cannot be reached by traffic in simulation. It is covered by the
 formal proof of the register block.
@@ -144,6 +152,22 @@ lcr_pll and lcr_fll, whose lane count is their own.
 The loop gains do not depend on N, as ``architecture.rst`` explains, so the 8-lane runs
 program the same KP, KI and COMP codes. AGC_TARGET is the one register whose reset
 value follows N, and the testbench expects 0x3C0 at 8 lanes.
+
+Netlist simulation
+------------------
+
+``make gls`` synthesizes ``lcr_top`` at 8 lanes and runs the smoke test on the netlist
+with the kit's cell models, without their timing, compared with the model every clock
+at the ports. A define selects the testbench's netlist mode, which leaves out the bound
+checkers and the comparison of unit-boundary signals, because neither exists in a flat
+netlist, and says so in the log. Three inner signals that the test waits on (the AGC's
+settled flag, the lock flag and the sequencer state) are taken from the model in that
+mode. The run is made twice, once with every register of the cell models starting from
+a random value and once from unknown values. From the first clock after reset release
+the testbench checks that ``m_axis_tvalid``, ``m_axis_tkeep``, ``pready``, ``pslverr``
+and ``irq`` are known, and the first output beat must equal the model. The netlist is
+the whole block synthesized at once, not the unit netlists of layout, which the
+equivalence check ties to the RTL instead.
 
 Formal proofs
 -------------

@@ -56,17 +56,20 @@ make sim TEST=smoke SEED=1               # one top-level test, see doc/verificat
 make sim TEST=smoke SEED=1 LANES=8       # the same at 8 lanes, the size that layout takes
 make sim TEST=pullin DF_MHZ=5 BLT=0.001 ESN0_DB=10
 make sim TEST=variance BLT=0.0005 ESN0_DB=10 NSYM=4194304
-make synth                               # full-size synthesis and timing at 96 MHz
+make sim TEST=fade ESN0_DB=6 SEED=11
+make synth                               # full-size synthesis, 1.0 ns held back from 96 MHz
 make gls                                 # smoke test on the 8-lane netlist
+make -j4 pnr                             # layout of each 8-lane unit, and equivalence
 build/lcr_ref --coeffs --blt 0.0005 --xi 0.7071
 build/lcr_ref --pll-only --blt 0.001 --df 10e6 --esn0 10 --report pullin
 ```
 
 The test command is `bash .ci/run`, which installs what it needs and runs
-`make lint test elab coverage formal mutants`. The tools behind each step, with their versions, are listed in
-`tools/README.rst`. The documents are in `doc/`: `interface.rst` (ports, registers,
-timing), `architecture.rst` (the design, bit-exact), `verification.rst` (the test plan)
-and `design_review.rst`.
+`make lint test elab coverage formal mutants`. Synthesis, netlist simulation and layout
+are release steps outside CI. The tools behind each step, with their versions and run
+times, are listed in `tools/README.rst`. The documents are in `doc/`: `interface.rst`
+(ports, registers, timing), `architecture.rst` (the design, bit-exact), `timing.rst`
+(synthesis and layout), `verification.rst` (the test plan) and `design_review.rst`.
 
 ## Measured results
 
@@ -76,18 +79,20 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 
 | target | requirement | measured | command |
 |---|---|---|---|
-| 1 latency | fixed, at most 16 clocks | 8 clocks for every beat unstalled; back to 8 within s + 1 clocks after an s-clock stall | `make sim TEST=latency` |
+| 1 latency | fixed, at most 16 clocks | 8 clocks for every beat unstalled; stalls of 1 to 8 clocks recovered, 8 drops counted, no drop in 21 sparse stalls | `make sim TEST=latency SEED=1 NSYM=640000` |
 | 2 acquisition | lock within 2^18 symbols of AGC settling, +-300 MHz, 10 dB, 20 seeds | 20 of 20; worst 126,208 symbols (seed 19, 268 MHz); +300 MHz seed 3: 73,952 | `make acquire-sweep`, `make sim TEST=acquire DF_MHZ=300 ESN0_DB=10 SEED=3` |
 | 3 tracking, BLT 0.0005 | within 1 dB of (12), 0 to 10 dB | +0.12, +0.04, -0.18, -0.56 dB at 0, 3, 6, 10 dB | `make sim TEST=variance BLT=0.0005 ESN0_DB=x NSYM=4194304 SEED=7 NOMODEL=1` |
 | 3 tracking, BLT 0.001 | within 1 dB of (12), 0 to 10 dB | +0.58, +0.60, +0.59, +0.41 dB at 0, 3, 6, 10 dB | `make sim TEST=variance BLT=0.001 ESN0_DB=x NSYM=4194304 SEED=7 NOMODEL=1` |
-| 3 low SNR | lock held at -5 dB, BLT 0.0005, slips counted over 2^22 symbols | lock held, 0 slips | `make sim TEST=variance BLT=0.0005 ESN0_DB=-5 NSYM=4194304 SEED=9 NOMODEL=1` |
-| 4 pull-in, PLL alone, BLT 0.001 | within 2x of (8) | 5 MHz: 13.2 us against 14.4 us (0.92); 10 MHz: 68.3 us against 57.4 us (1.19) | `make sim TEST=pullin DF_MHZ=5` and `DF_MHZ=10` (BLT 0.001, 10 dB, seeds 21 and 22) |
+| 3 low SNR | lock held at -5 dB, BLT 0.0005, slips counted over 2^22 symbols | lock held, 0 slips counted by the block and by the testbench | `make sim TEST=variance BLT=0.0005 ESN0_DB=-5 NSYM=4194304 SEED=9 NOMODEL=1` |
+| 4 pull-in, PLL alone, BLT 0.001 | within 2x of (8) | 5 MHz: 12.67 us against 14.36 us (0.88); 10 MHz: 69.66 us against 57.45 us (1.21) | `make sim TEST=pullin DF_MHZ=5` and `DF_MHZ=10` (BLT 0.001, 10 dB, seeds 21 and 22) |
 | 4 pull-in, serial loop of the reference | reported | 0.81 and 0.80 of (8) | `build/lcr_ref --pll-only --blt 0.001 --df 5e6 --esn0 10 --report pullin --model serial` |
-| clock | 96 MHz, IHP SG13G2 slow corner | met by +0.08 ns (synthesis layout estimate), 333,496 cells, area 3.69 mm^2 | `make synth` |
-| layout, 8-lane units | every net routed, no DRC violation, no negative slack at the slow and fast corners | met in all 8 units, worst setup +0.043 ns (lcr_ingress, slow), worst hold +0.167 ns (lcr_pll, fast), largest unit 32,600 cells | `make -j4 pnr` |
-| coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.6 % branches, 51 of 51 cover points | `make coverage` |
-| formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
-| mutants | 30 one-line faults, at most two waived | 25 caught by a test, 4 proved equal by eqy, 1 waived | `make mutants` |
+| 8 lanes, pull-in and tracking | reported | 2.5 MHz: 204.8 us against 229.8 us (0.89); -0.40 dB at BLT 0.001, 10 dB | `make sim TEST=pullin DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 SEED=5 LANES=8`, `make sim TEST=variance BLT=0.001 ESN0_DB=10 NSYM=1048576 SEED=1 LANES=8` |
+| clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.11 ns beyond it (synthesis layout estimate); recurrence and detector path above +0.23 ns beyond it; 328,265 cells, 3.69 mm^2 | `make synth` |
+LAYOUT_ROWS
+| netlist simulation | one top-level test on the layout-size netlist; control outputs known after reset from unknown values | smoke test at 8 lanes passes from random and from unknown register values, control outputs known from the first clock after reset, first beat equal to the model | `make gls` |
+COV_ROW
+| formal | queue, commit handshake, output buffer | FORMAL_FIG | `make formal` |
+MUT_ROW
 
 The variance runs marked NOMODEL ran with the model compare switched off for speed; the
 same tests run with the compare on at 2^20 symbols in `make test`. The double-precision
@@ -100,50 +105,4 @@ critical Es/N0 at BLT 0.0005 is -11.5 dB, where the reference observes about -8 
 Each line is a check that was not run, a target that was missed or a weakness that is
 known, with its reason.
 
-- Layout (`make pnr`) has not been run. It is a release step outside the per-landing CI,
-  and the flow configuration for the 8-lane layout is not written yet. Hold slack and the
-  fast corner are therefore unmeasured.
-- No equivalence check of a synthesized or routed netlist has been run. An earlier
-  attempt on lcr_pll alone ended undecided after its time budget, and synthesis now
-  copies registers, which needs the two-step proof described in `tools/README.rst`.
-- The synthesized netlist is simulated only with the smoke test, at 8 lanes and outside
-  CI (`make gls`), from random and from unknown register values.
-- Layout (`make pnr`) runs unit by unit at 8 lanes, not on the whole block, because the
-  block is too large for one run (see `doc/timing.rst`). It is a release step outside the
-  per-landing CI. The full-size netlist of `make synth`, with its register copies, has
-  not been proved equivalent.
-- `make pnr` fails on equivalence: the proofs of the RTL against the synthesized netlist
-  of lcr_fll, lcr_pll and lcr_decide give no answer within their budgets (1800, 1800 and
-  1200 s). The other five units are proved from RTL to routed netlist, and the step from
-  synthesized to routed netlist is proved for all eight. lcr_obuf and lcr_lockdet alone
-  prove in seconds, so splitting the proof along kept module boundaries is the next step.
-- The synthesized netlist has not been simulated, neither with a top-level test nor from
-  an unknown start state.
-- The full-size synthesis meets 96 MHz by only 0.08 ns in its layout estimate, and it
-  needs the register copies of `tools/synth.tcl` to do so (without them the rotator to
-  detector path missed by 0.50 ns). The design has 333,496 cells, about twice the plan's
-  estimate of 140,000 to 160,000, mostly in the rotators (88,000), the FLL (65,000) and
-  the PLL (62,000).
-- The 8-lane build is linted and elaborated, but the top-level testbench runs only at
-  32 lanes.
-- The acquisition sweep (`make acquire-sweep`) runs without the model compare, for speed.
-  The single acquire runs in `make test` compare every clock.
-- The variance figures of the table above were taken with the model compare switched off
-  (`NOMODEL=1`), for speed. The shorter CI runs of the same test compare every clock.
-- The output buffer's recovery after an s-clock stall takes s + 1 clocks rather than s,
-  because a single beat on show under backpressure must stay alone until it is taken.
-- The loop delay is 6 blocks, not the 5 of the plan, because delta is registered before
-  it enters the lane-phase sum. The delay compensation is designed and measured for 6.
-- The output-buffer and Doppler-queue proofs are bounded at 20 clocks, because their
-  stored entries are not visible at the ports.
-- The slip estimator counts a slip only once the averaged y^2 vector has crossed the
-  negative real axis. A slip that completes within about ten blocks is averaged away at
-  the reset SLIP_SH of 6 and is not counted. The `modes` test counts slips with SLIP_SH 2.
-  At the reset settings the `slips` test fails (`make sim TEST=slips SEED=10 ESN0_DB=-10`):
-  over nine seeds at -10 dB with lock held, the block counted 6 of the 30 natural slips
-  that the carrier phase and the decoded bits show, and 31 slips that did not happen,
-  mostly as alternating counts while the phase error hovered near pi/2.
-- At low Es/N0 a deep signal fade moves the total input power much less than the fade
-  itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
-  that figure. The reset depth is 4 dB.
-- One mutant is waived rather than caught or proved equal (`dv/mutants/waivers.txt`).
+KNOWN_ISSUES
