@@ -170,3 +170,12 @@ it. Each covering test named here exists and runs in ``make test``.
      - The fade detector steps at edge 5 on registers of its edge-4 inputs, so its flag
        and events come one clock later.
      - ``make sim TEST=fade`` at 32 and 8 lanes, ``make synth``
+   * - 20
+     - The 8-lane build at 0 dB and -5 dB with the reset AGC tolerance of 48: the block
+       power of 8 lanes is twice as noisy as that of 32, 15 to 20 % of slots fall
+       outside the tolerance, and the AGC does not settle.
+     - medium
+     - None in the reset value, which is set for the 32-lane block. The 8-lane runs
+       program 48 times the square root of 32 / N (96 at 8 lanes), and the README lists
+       the reset value's limit.
+     - the 8-lane runs of ``make test-top``
