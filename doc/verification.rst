@@ -234,7 +234,7 @@ points in ``dv/coverage/lcr_cover.sv`` are the sequencer states and transitions,
 holdover from and back to each state, gears and detectors, output-buffer levels, drops,
 missing beats, Doppler segments on time and late, a refused push, the hand-off, the
 clamp, fades, lock changes and slips in both directions. The run fails under 90 % or on
-a missed cover point. The last run measured 98.6 % of lines, 97.6 % of branches and 51 of
+a missed cover point. The last run measured 98.5 % of lines, 97.1 % of branches and 51 of
 51 cover points.
 
 Mutants
@@ -249,7 +249,9 @@ tests until one fails. A row passes when a test fails on it (a cycle watchdog co
 a build error or a time-out does not) or when ``eqy`` proves the changed module equal to
 the original. Two rows whose copies did not build left the table, and a third left when
 its line went with a generate branch of ``lcr_lane_phase`` that no row count reaches.
-Three more lines were drawn in their place.
+Three more lines were drawn in their place. Later work on the timing rewrote six more
+rows' lines (one in ingress, one in the AGC, three in the register block and one in the
+FLL), and six lines were drawn in the same units in their place.
 
 In the last run, 25 of the 30 rows were caught by a test, four were proved equal by
 ``eqy`` (saturation compares moved onto the limit value itself, which give the same

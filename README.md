@@ -90,9 +90,9 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.11 ns beyond it (synthesis layout estimate); recurrence and detector path above +0.23 ns beyond it; 328,265 cells, 3.69 mm^2 | `make synth` |
 LAYOUT_ROWS
 | netlist simulation | one top-level test on the layout-size netlist; control outputs known after reset from unknown values | smoke test at 8 lanes passes from random and from unknown register values, control outputs known from the first clock after reset, first beat equal to the model | `make gls` |
-COV_ROW
-| formal | queue, commit handshake, output buffer | FORMAL_FIG | `make formal` |
-MUT_ROW
+| coverage | 90 % of lines and branches, the test plan's cover points | 98.5 % lines, 97.1 % branches, 51 of 51 cover points | `make coverage` |
+| formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
+| mutants | 30 one-line faults, at most two waived | 25 caught by a test, 4 proved equal by eqy, 1 waived | `make mutants` |
 
 The variance runs marked NOMODEL ran with the model compare switched off for speed; the
 same tests run with the compare on at 2^20 symbols in `make test`. The double-precision
@@ -105,4 +105,52 @@ critical Es/N0 at BLT 0.0005 is -11.5 dB, where the reference observes about -8 
 Each line is a check that was not run, a target that was missed or a weakness that is
 known, with its reason.
 
-KNOWN_ISSUES
+- Slips are miscounted at low Es/N0, and the `slips` run fails (listed in
+  `TB_KNOWN_FAIL`, `make sim TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576`). The
+  estimator counts a slip when the averaged y^2 vector crosses the negative real axis.
+  A slip that completes within about ten blocks is averaged away at the reset SLIP_SH of
+  6, and a vector that wavers on the axis is counted back and forth. Over seeds 21 to 40
+  at -10 dB and BLT 0.001 (2^20 symbols each) the block matched 20 of 108 slips of the
+  carrier and counted 74 that did not happen. A rule that counts full turns of the
+  vector was tried and taken back: at SLIP_SH 4 it matched 32 and counted 453 false
+  ones, because at -10 dB the averaged vector passes near the origin. The `modes` test
+  checks forced slips each way with SLIP_SH 2, and at -5 dB the tracking run counts none
+  where the testbench sees none.
+- The reset lock thresholds (0.5 and 0.25 of the lock statistic) gain lock from about
+  +1 dB up and hold it down to about -3 dB. Below that, firmware sets them for the
+  operating point, as the tests do (`doc/interface.rst`).
+- The reset AGC tolerance of 48 is set for 32 lanes. At 8 lanes the block power is
+  noisier and the AGC may not settle at 0 dB and below with it, so the 8-lane runs
+  program 96.
+- At 8 lanes the relock on the 2.4 dB signal left after a lasting 6 dB drop took
+  162,616 blocks (1.3 million symbols) in `make sim TEST=fade SEED=11 ESN0_DB=6 LANES=8`,
+  against 8,096 blocks at 32 lanes. The run passes because its waits scale with the lane
+  count, but the 8-lane acquisition at that Es/N0 has not been studied.
+- The loop recurrence and the detector path are bounded rather than measured by
+  `make synth`, because the synthesis estimate reports only its latest paths (both lie
+  more than 1.23 ns inside the clock). The design has 328,265 cells, about twice the
+  early estimate of 140,000 to 160,000, mostly in the rotators (87,000), the loop
+  (85,000) and the FLL (71,000).
+- The full-size netlist of `make synth`, with its register copies, has not been proved
+  equivalent to the RTL and has not been laid out. Layout runs unit by unit at 8 lanes
+  (`doc/timing.rst`), because the block is too large for one layout run at any lane
+  count.
+LAYOUT_ISSUES
+- The synthesized netlist is simulated only with the smoke test, at 8 lanes and outside
+  CI (`make gls`). In that mode three inner signals that the test waits on follow the
+  model, and the netlist is the whole block synthesized at once rather than the unit
+  netlists of layout.
+- The acquisition sweep (`make acquire-sweep`) and the variance figures of the table run
+  without the model compare (`NOMODEL=1`), for speed. The acquire runs and the shorter
+  variance runs of `make test` compare every clock.
+- The FLL unit testbench's spread bounds are set for 32 lanes and 64 windows. At 8 lanes
+  with 16 windows two of them are exceeded (ratio 1.22 against 1.20), so the unit bench
+  runs at 32 lanes only.
+- The output buffer's recovery after an s-clock stall takes s + 1 clocks rather than s,
+  because a single beat on show under backpressure must stay alone until it is taken.
+- The output-buffer and Doppler-queue proofs are bounded at 20 clocks, because their
+  stored entries are not visible at the ports.
+- At low Es/N0 a deep signal fade moves the total input power much less than the fade
+  itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
+  that figure. The reset depth is 4 dB.
+- One mutant is waived rather than caught or proved equal (`dv/mutants/waivers.txt`).
