@@ -95,20 +95,30 @@ def main():
             failed.add(unit)
 
     print()
-    print(f"{'unit':<12} {'RTL to synthesis':<34} synthesis to routed")
+    print(f"{'unit':<12} {'step':<20} {'part':<16} {'result':<16} {'time':>7} {'budget':>7}")
     for unit in units:
-        results = []
-        for step in ("rtl", "route"):
+        equiv = build / unit / "equiv"
+        try:
+            parts = read(equiv / "rtl" / "parts").split()
+            if not parts or parts[-1] != unit:
+                raise ReportError(f"{equiv / 'rtl' / 'parts'} does not end with the unit's top")
+        except ReportError as error:
+            print(f"{unit:<12} {'RTL to synthesis':<20} FAIL: {error}")
+            failed.add(unit)
+            parts = []
+        proofs = [("RTL to synthesis", part, equiv / "rtl" / part) for part in parts]
+        proofs.append(("synthesis to routed", unit, equiv / "route"))
+        for step, part, folder in proofs:
             try:
-                rc, seconds, budget = equiv_result(build / unit / "equiv" / step)
+                rc, seconds, budget = equiv_result(folder)
             except ReportError as error:
-                results.append(f"FAIL: {error}")
+                print(f"{unit:<12} {step:<20} {part:<16} FAIL: {error}")
                 failed.add(unit)
                 continue
-            results.append(f"{EQUIV_RESULTS.get(rc, f'exit {rc}')}, {seconds} s of {budget} s")
+            result = EQUIV_RESULTS.get(rc, f"exit {rc}")
+            print(f"{unit:<12} {step:<20} {part:<16} {result:<16} {seconds:>5} s {budget:>5} s")
             if rc != 0 or seconds > budget:
                 failed.add(unit)
-        print(f"{unit:<12} {results[0]:<34} {results[1]}")
 
     if failed:
         print("failed: " + " ".join(unit for unit in units if unit in failed))

@@ -1,6 +1,6 @@
 # Synthesis of one unit for layout and the equivalence check, slow corner.
-# argv: top lanes (- for none) sdc netlist stages_dir report_dir
-lassign $argv top lanes sdc netlist stages_dir report_dir
+# argv: top lanes (- for none) sdc netlist stages_dir report_dir [kept modules]
+lassign $argv top lanes sdc netlist stages_dir report_dir kept
 if {![info exists ::env(PDK_ROOT)]} { error "PDK_ROOT is not set" }
 set stdcell $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 
@@ -24,6 +24,13 @@ close $fh
 # allows, so that the equivalence check pairs registers one to one.
 set_design_rules -same_polarity
 set_keep_registers
+
+# Modules kept apart keep the ports of their text and are built in place, so the
+# equivalence check can take each alone and the unit's top with them as boxes.
+if {[llength $kept]} {
+  set_keep_hierarchy -in_place {*}$kept
+}
+
 if {$lanes eq "-"} {
   read_rtl -top $top -include rtl/include {*}$files
 } else {

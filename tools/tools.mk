@@ -47,10 +47,11 @@ sim_run_netlist_random = $(SIMULATOR) sim --timescale 1ns/1ps -nospecify -f $(1)
 # layout and equivalence
 LAYOUT_EXE := $(shell command -v laypnr)
 EQUIV_CHECK := eqcheck
+EQUIV_SLOTS = $(abspath $(BUILD))/equiv_slots
 
-# $(call layout_synth,top,lanes,sdc,netlist,stages_dir,report_dir,threads)
+# $(call layout_synth,top,lanes,sdc,netlist,stages_dir,report_dir,threads,kept_modules)
 layout_synth = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }; \
-  SYNTH_THREADS=$(7) $(SYNTHESIS) tools/synth_layout.tcl $(1) $(2) $(3) $(4) $(5) $(6) > $(6)/synth.log 2>&1
+  SYNTH_THREADS=$(7) $(SYNTHESIS) tools/synth_layout.tcl $(1) $(2) $(3) $(4) $(5) $(6) "$(8)" > $(6)/synth.log 2>&1
 
 # $(call layout_run,unit,netlist,sdc,config,work_dir,cores)
 # The netlist and SDC are placed as the flow's own synthesis results, and make is told
@@ -65,18 +66,14 @@ layout_run = test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow
     -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
     $(abspath $(5))/logs/ihp-sg13g2/$(1)/base/6_report.log > $(5)/flow.log 2>&1
 
-# $(call equiv_ref,top,lanes,ref_file)
-equiv_ref = $(SYNTHESIS) ref --top $(1) $(if $(filter-out -,$(2)),-G LANES=$(2)) -I rtl/include -f $(RTL_F) --lib $(SLOW_LIB) \
-  --findings $(3).findings -o $(3) > $(3).log 2>&1
-
-# $(call equiv_rtl,top,folder,budget_s)
-# The checker refuses inputs in its working folder, so the reference, the netlist and the
-# synthesis stages lie in in/ below it. The kit's only flip-flop with a set is a scan
-# cell, so a register that resets to 1 holds its complement, and the pairing allows that
-# polarity.
-equiv_rtl = printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-  $(call equiv_common,$(1),$(3)) "coarse_cells: true" "hints: ['in/stages']" > $(2)/equiv.yaml && \
-  $(call equiv_exec,$(2),$(3))
+# $(call equiv_parts,top,lanes,netlist,stages_dir,folder,budget_s,parts)
+# The RTL against the synthesized netlist, one proof for each kept module (parts given as
+# module:budget[:NAME=VALUE,..]) and one for the top with the kept modules as boxes. Each
+# proof has its folder with equiv.rc and equiv.time, and the parts file lists them. The
+# kit's only flip-flop with a set is a scan cell, so a register that resets to 1 holds
+# its complement, and the pairing allows that polarity.
+equiv_parts = python3 tools/equiv_parts.py --unit $(1) --lanes $(2) --netlist $(3) --stages $(4) \
+  --folder $(5) --budget $(6) --lib $(SLOW_LIB) --slots $(EQUIV_SLOTS) $(addprefix --part ,$(7))
 
 # $(call equiv_netlists,top,folder,budget_s)
 # the synthesized netlist in/syn.v against the routed one in/net.v
@@ -86,8 +83,8 @@ equiv_netlists = printf '%s\n' "input_paths:" "  - ['in/syn.v']" "  - ['in/net.v
 
 equiv_common = "verilog_design1_top: $(1)" "verilog_design2_top: $(1)" \
   "liberty_files: ['$(SLOW_LIB)']" "registers: paired" "polarity: either" "controls: plain" \
-  "golden_x: free" "clock: ['clk']" "budget_wall_s: $(2)" "report_json: equiv.json"
+  "golden_x: free" "clock: ['clk']" "budget_wall_s: $(2)" "threads: 2" "report_json: equiv.json"
 
-# The exit code and the time go to files, and the summary judges them.
-equiv_exec = cd $(1) && start=$$(date +%s); $(EQUIV_CHECK) --config equiv.yaml > equiv.log 2>&1; \
-  echo $$? > equiv.rc; echo $$(( $$(date +%s) - start )) $(2) > equiv.time
+# The exit code and the time go to files, and the summary judges them. No more than two
+# proofs run at once, whatever make's job count.
+equiv_exec = python3 tools/equiv_parts.py --run $(1) --budget $(2) --slots $(EQUIV_SLOTS)

@@ -1,0 +1,176 @@
+#!/usr/bin/env python3
+"""Prove a unit's synthesized netlist against its RTL, one kept module at a time."""
+import argparse
+import fcntl
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+MODULE = re.compile(r"^module\s+(\S+?)\s*\(.*?^endmodule\b", re.MULTILINE | re.DOTALL)
+INSTANCE = re.compile(r"^\s*(\S+)\s+(?:#\s*\(.*?\)\s*)?\\?\S+\s*\(", re.MULTILINE | re.DOTALL)
+SLOTS = 2
+
+
+def parse_args():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--run", help="only run the job file of this folder")
+    parser.add_argument("--unit")
+    parser.add_argument("--lanes", help="- for none")
+    parser.add_argument("--netlist")
+    parser.add_argument("--stages")
+    parser.add_argument("--folder")
+    parser.add_argument("--budget", type=int, required=True, help="seconds for the unit's top")
+    parser.add_argument("--part", action="append", default=[],
+                        help="module:budget[:NAME=VALUE,...], one for each kept module")
+    parser.add_argument("--filelist", default="rtl/lcr.f")
+    parser.add_argument("--include", default="rtl/include")
+    parser.add_argument("--lib")
+    parser.add_argument("--slots", required=True, help="folder of the locks that limit proofs at once")
+    args = parser.parse_args()
+    if not args.run and not all((args.unit, args.lanes, args.netlist, args.stages, args.folder, args.lib)):
+        parser.error("a unit needs --unit, --lanes, --netlist, --stages, --folder and --lib")
+    return args
+
+
+def base_name(name, kept):
+    plain = name.split("$")[0]
+    return plain if plain in kept else name
+
+
+def split_netlist(text):
+    return {match.group(1): match.group(0) for match in MODULE.finditer(text)}
+
+
+def kept_instances(body, kept):
+    found = []
+    for match in INSTANCE.finditer(body):
+        name = base_name(match.group(1), kept)
+        if name in kept and name not in found:
+            found.append(name)
+    return found
+
+
+def rename_variants(body, kept):
+    for name in kept:
+        body = re.sub(rf"\b{re.escape(name)}\$\d+\b", name, body)
+    return body
+
+
+# one slot of two, so that no more than two proofs run at once across make's jobs
+def take_slot(lock_dir):
+    lock_dir.mkdir(parents=True, exist_ok=True)
+    while True:
+        for slot in range(SLOTS):
+            handle = open(lock_dir / f"slot{slot}", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except BlockingIOError:
+                handle.close()
+        time.sleep(2)
+
+
+def run_part(args, part, golden_top, design_top, params, boxes, body, budget):
+    folder = Path(args.folder) / part
+    inputs = folder / "in"
+    inputs.mkdir(parents=True)
+    (inputs / "net.v").write_text(body)
+    # The stages are of the whole unit, so they guide the proof of its top alone.
+    hinted = golden_top == args.unit
+    if hinted:
+        subprocess.run(["cp", "-r", args.stages, str(inputs / "stages")], check=True)
+
+    ref = ["gatesyn", "ref", "--top", golden_top]
+    for name, value in params:
+        ref += ["-G", f"{name}={value}"]
+    ref += ["-I", args.include, "-f", args.filelist, "--lib", args.lib,
+            "--findings", str(inputs / "ref.v.findings"), "-o", str(inputs / "ref.v")]
+    for box in boxes:
+        ref += ["--blackbox", box]
+    with open(inputs / "ref.v.log", "w") as log:
+        made = subprocess.run(ref, stdout=log, stderr=subprocess.STDOUT)
+    if made.returncode != 0 or not (inputs / "ref.v").is_file():
+        (folder / "equiv.rc").write_text("5\n")
+        (folder / "equiv.time").write_text(f"0 {budget}\n")
+        (folder / "equiv.log").write_text((inputs / "ref.v.log").read_text())
+        return
+    if not (inputs / "ref.v.boxes").is_file():
+        (inputs / "ref.v.boxes").write_text("")
+
+    job = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: {golden_top}",
+        f"verilog_design2_top: {design_top}",
+        f"liberty_files: ['{args.lib}']",
+        "registers: paired",
+        "polarity: either",
+        "controls: plain",
+        "golden_x: free",
+        "clock: ['clk']",
+        f"budget_wall_s: {budget}",
+        "threads: 2",
+        "report_json: equiv.json",
+        "coarse_cells: true",
+    ] + (["hints: ['in/stages']"] if hinted else [])
+    (folder / "equiv.yaml").write_text("\n".join(job) + "\n")
+    run_job(folder, budget, Path(args.slots))
+
+
+# The exit code and the time go to files, for the summary to judge.
+def run_job(folder, budget, slots):
+    slot = take_slot(slots)
+    start = time.time()
+    try:
+        with open(folder / "equiv.log", "w") as log:
+            checked = subprocess.run(["eqcheck", "--config", "equiv.yaml"], stdout=log,
+                                     stderr=subprocess.STDOUT, cwd=folder)
+    finally:
+        slot.close()
+    (folder / "equiv.rc").write_text(f"{checked.returncode}\n")
+    (folder / "equiv.time").write_text(f"{round(time.time() - start)} {budget}\n")
+
+
+def main():
+    args = parse_args()
+    if args.run:
+        run_job(Path(args.run), args.budget, Path(args.slots))
+        return
+    folder = Path(args.folder)
+    modules = split_netlist(Path(args.netlist).read_text())
+
+    parts = []
+    kept = []
+    for word in args.part:
+        fields = word.split(":")
+        params = [tuple(item.split("=", 1)) for item in fields[2].split(",")] if len(fields) > 2 else []
+        kept.append(fields[0])
+        parts.append((fields[0], int(fields[1]), params))
+
+    # every kept module and each of its variants alone, then the top with all as boxes
+    jobs = []
+    for name, budget, params in parts:
+        variants = [module for module in modules if base_name(module, kept) == name]
+        if not variants:
+            sys.exit(f"{args.unit}: kept module {name} is not in the netlist")
+        for variant in variants:
+            body = rename_variants(modules[variant], kept)
+            boxes = kept_instances(modules[variant], kept)
+            jobs.append((variant, name, name, params, boxes, body, budget))
+    if args.unit not in modules:
+        sys.exit(f"{args.unit}: top module is not in the netlist")
+    top_params = [] if args.lanes == "-" else [("LANES", args.lanes)]
+    top_body = rename_variants(modules[args.unit], kept)
+    jobs.append((args.unit, args.unit, args.unit, top_params,
+                 kept_instances(modules[args.unit], kept), top_body, args.budget))
+
+    for job in jobs:
+        run_part(args, *job)
+    (folder / "parts").write_text("".join(job[0] + "\n" for job in jobs))
+
+
+if __name__ == "__main__":
+    main()
