@@ -1,5 +1,5 @@
 # Unit-by-unit layout at 8 lanes and the equivalence check of each routed netlist.
-# make -j4 pnr runs four units at a time, each with LAYOUT_CORES threads.
+# make -j3 pnr runs three units at a time, each with LAYOUT_CORES threads.
 
 LAYOUT_UNITS := lcr_ingress lcr_agc lcr_doppler lcr_nco_rot lcr_fll lcr_pll lcr_decide lcr_csr
 LAYOUT_LANES := 8
@@ -16,17 +16,26 @@ EQUIV_BUDGET_lcr_ingress := 600
 EQUIV_BUDGET_lcr_agc := 900
 EQUIV_BUDGET_lcr_doppler := 900
 EQUIV_BUDGET_lcr_nco_rot := 1200
-EQUIV_BUDGET_lcr_fll := 1800
-EQUIV_BUDGET_lcr_pll := 1800
-EQUIV_BUDGET_lcr_decide := 1200
+EQUIV_BUDGET_lcr_fll := 600
+EQUIV_BUDGET_lcr_pll := 600
+EQUIV_BUDGET_lcr_decide := 600
 EQUIV_BUDGET_lcr_csr := 600
 EQUIV_ROUTE_BUDGET := 600
+
+# The whole-unit proofs of these three gave no answer, so their sub-modules are kept
+# apart in synthesis. Each is proved alone, as module:budget[:parameters], and the
+# unit's top with them as boxes.
+EQUIV_PARTS_lcr_fll := lcr_fll_pair:300 lcr_fll_cordic:600
+EQUIV_PARTS_lcr_pll := lcr_pll_det:300 lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SUM_W=17 \
+  lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
+EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
+layout_kept = $(foreach part,$(EQUIV_PARTS_$(1)),$(firstword $(subst :, ,$(part))))
 
 LAYOUT_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F)) $(wildcard rtl/include/*.vh)
 
 .PHONY: pnr pnr-synth pnr-layout
 
-pnr: $(foreach unit,$(LAYOUT_UNITS),$(foreach step,rtl route,$(LAYOUT_BUILD)/$(unit)/equiv/$(step)/equiv.rc))
+pnr: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/equiv/rtl/parts $(LAYOUT_BUILD)/$(unit)/equiv/route/equiv.rc)
 	python3 tools/pnr_summary.py $(LAYOUT_BUILD) $(LAYOUT_UNITS)
 
 pnr-synth: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/syn/netlist.v)
@@ -35,7 +44,7 @@ pnr-layout: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/flow/done)
 # synthesis without register copies
 $(LAYOUT_BUILD)/%/syn/netlist.v: $(LAYOUT_RTL) $(LAYOUT_SDC) tools/synth_layout.tcl
 	@mkdir -p $(@D)
-	$(call layout_synth,$*,$(call layout_lanes,$*),$(LAYOUT_SDC),$@,$(@D)/stages,$(@D),$(LAYOUT_CORES)) \
+	$(call layout_synth,$*,$(call layout_lanes,$*),$(LAYOUT_SDC),$@,$(@D)/stages,$(@D),$(LAYOUT_CORES),$(call layout_kept,$*)) \
 	  || { tail -n 20 $(@D)/synth.log; exit 1; }
 
 # floorplan to routed netlist and final report
@@ -47,14 +56,11 @@ $(LAYOUT_BUILD)/%/flow/done: $(LAYOUT_BUILD)/%/syn/netlist.v $(LAYOUT_CONFIG) $(
 	@touch $@
 
 # The routed netlist is proved against the RTL in two steps: the RTL against the
-# synthesized netlist, with the synthesis stages as hints, and that netlist against the
-# routed one.
-$(LAYOUT_BUILD)/%/equiv/rtl/equiv.rc: $(LAYOUT_BUILD)/%/syn/netlist.v
-	@rm -rf $(@D); mkdir -p $(@D)/in
-	$(call equiv_ref,$*,$(call layout_lanes,$*),$(@D)/in/ref.v) || { cat $(@D)/in/ref.v.log; exit 1; }
-	cp $< $(@D)/in/net.v
-	cp -r $(LAYOUT_BUILD)/$*/syn/stages $(@D)/in/stages
-	$(call equiv_rtl,$*,$(@D),$(EQUIV_BUDGET_$*))
+# synthesized netlist, part by part where modules are kept, and that netlist against the
+# routed one. The parts file lists the proofs of the first step.
+$(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v
+	@rm -rf $(@D); mkdir -p $(@D)
+	$(call equiv_parts,$*,$(call layout_lanes,$*),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*))
 
 $(LAYOUT_BUILD)/%/equiv/route/equiv.rc: $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)/in
