@@ -16,21 +16,23 @@ SLOTS = 2
 def parse_args():
     parser = argparse.ArgumentParser()
     parser.add_argument("--run", help="only run the job file of this folder")
+    parser.add_argument("--join", nargs="+", metavar="FILE",
+                        help="only write the unit's netlist FILE from its top and part netlists")
     parser.add_argument("--unit")
     parser.add_argument("--lanes", help="- for none")
     parser.add_argument("--netlist")
     parser.add_argument("--stages")
     parser.add_argument("--folder")
-    parser.add_argument("--budget", type=int, required=True, help="seconds for the unit's top")
+    parser.add_argument("--budget", type=int, help="seconds for the unit's top")
     parser.add_argument("--part", action="append", default=[],
                         help="module:budget[:NAME=VALUE,...], one for each kept module")
     parser.add_argument("--filelist", default="rtl/lcr.f")
     parser.add_argument("--include", default="rtl/include")
     parser.add_argument("--lib")
-    parser.add_argument("--slots", required=True, help="folder of the locks that limit proofs at once")
+    parser.add_argument("--slots", help="folder of the locks that limit proofs at once")
     args = parser.parse_args()
-    if not args.run and not all((args.unit, args.lanes, args.netlist, args.stages, args.folder, args.lib)):
-        parser.error("a unit needs --unit, --lanes, --netlist, --stages, --folder and --lib")
+    if not args.run and not args.join and not all((args.budget, args.slots, args.unit, args.lanes, args.netlist, args.stages, args.folder, args.lib)):
+        parser.error("a unit needs --budget, --slots, --unit, --lanes, --netlist, --stages, --folder and --lib")
     return args
 
 
@@ -77,10 +79,11 @@ def run_part(args, part, golden_top, design_top, params, boxes, body, budget):
     inputs = folder / "in"
     inputs.mkdir(parents=True)
     (inputs / "net.v").write_text(body)
-    # The stages are of the whole unit, so they guide the proof of its top alone.
-    hinted = golden_top == args.unit
-    if hinted:
-        subprocess.run(["cp", "-r", args.stages, str(inputs / "stages")], check=True)
+    # each part has the stages of its own synthesis, beside the unit's
+    stages = Path(args.stages)
+    if golden_top != args.unit:
+        stages = stages.parent / golden_top / "stages"
+    subprocess.run(["cp", "-r", str(stages), str(inputs / "stages")], check=True)
 
     ref = ["gatesyn", "ref", "--top", golden_top]
     for name, value in params:
@@ -115,7 +118,8 @@ def run_part(args, part, golden_top, design_top, params, boxes, body, budget):
         "threads: 2",
         "report_json: equiv.json",
         "coarse_cells: true",
-    ] + (["hints: ['in/stages']"] if hinted else [])
+        "hints: ['in/stages']",
+    ]
     (folder / "equiv.yaml").write_text("\n".join(job) + "\n")
     run_job(folder, budget, Path(args.slots))
 
@@ -134,9 +138,26 @@ def run_job(folder, budget, slots):
     (folder / "equiv.time").write_text(f"{round(time.time() - start)} {budget}\n")
 
 
+# The kept modules' netlists follow the top's. Their boxes in the top lose the parameter
+# values of the text, because each netlist module is built for exactly those values.
+def join(output, top, parts):
+    text = Path(top).read_text()
+    names = [next(MODULE.finditer(Path(part).read_text())).group(1) for part in parts]
+    for name in names:
+        text = re.sub(rf"^(\s*{re.escape(name)})\s+#\(.*?\)\s+(\S+\s*\()", r"\1 \2", text,
+                      flags=re.MULTILINE)
+    text += "".join("\n" + Path(part).read_text() for part in parts)
+    Path(output).write_text(text)
+
+
 def main():
     args = parse_args()
+    if args.join:
+        join(args.join[0], args.join[1], args.join[2:])
+        return
     if args.run:
+        if not (args.budget and args.slots):
+            sys.exit("--run needs --budget and --slots")
         run_job(Path(args.run), args.budget, Path(args.slots))
         return
     folder = Path(args.folder)

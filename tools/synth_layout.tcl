@@ -1,5 +1,6 @@
 # Synthesis of one unit for layout and the equivalence check, slow corner.
-# argv: top lanes (- for none) sdc netlist stages_dir report_dir [kept modules]
+# argv: top parameters (LANES value, NAME=VALUE list or -) sdc netlist stages_dir report_dir
+#       [modules read as boxes]
 lassign $argv top lanes sdc netlist stages_dir report_dir kept
 if {![info exists ::env(PDK_ROOT)]} { error "PDK_ROOT is not set" }
 set stdcell $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
@@ -25,17 +26,19 @@ close $fh
 set_design_rules -same_polarity
 set_keep_registers
 
-# Modules kept apart keep the ports of their text and are built in place, so the
-# equivalence check can take each alone and the unit's top with them as boxes.
-if {[llength $kept]} {
-  set_keep_hierarchy -in_place {*}$kept
+# Modules kept apart are synthesized on their own runs, each with the stages of its own
+# proof, and are boxes here. Stages of a flat run guide no proof of a part.
+set options {}
+foreach module $kept {
+  if {$module ne $top} { lappend options -blackbox $module }
 }
-
-if {$lanes eq "-"} {
-  read_rtl -top $top -include rtl/include {*}$files
-} else {
-  read_rtl -top $top -include rtl/include -parameter LANES=$lanes {*}$files
+if {$lanes ne "-"} {
+  foreach parameter [split $lanes ,] {
+    if {[string first = $parameter] < 0} { set parameter LANES=$parameter }
+    lappend options -parameter $parameter
+  }
 }
+read_rtl -top $top -include rtl/include {*}$options {*}$files
 read_sdc $sdc
 set_register_copies -off
 

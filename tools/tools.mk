@@ -49,9 +49,12 @@ LAYOUT_EXE := $(shell command -v laypnr)
 EQUIV_CHECK := eqcheck
 EQUIV_SLOTS = $(abspath $(BUILD))/equiv_slots
 
-# $(call layout_synth,top,lanes,sdc,netlist,stages_dir,report_dir,threads,kept_modules)
+# $(call layout_synth,top,parameters,sdc,netlist,stages_dir,report_dir,threads,boxed_modules)
 layout_synth = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }; \
   SYNTH_THREADS=$(7) $(SYNTHESIS) tools/synth_layout.tcl $(1) $(2) $(3) $(4) $(5) $(6) "$(8)" > $(6)/synth.log 2>&1
+
+# $(call layout_join,netlist,top_and_part_netlists)
+layout_join = python3 tools/equiv_parts.py --join $(1) $(2)
 
 # $(call layout_run,unit,netlist,sdc,config,work_dir,cores)
 # The netlist and SDC are placed as the flow's own synthesis results, and make is told
@@ -67,8 +70,9 @@ layout_run = test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow
     $(abspath $(5))/logs/ihp-sg13g2/$(1)/base/6_report.log > $(5)/flow.log 2>&1
 
 # $(call equiv_parts,top,lanes,netlist,stages_dir,folder,budget_s,parts)
-# The RTL against the synthesized netlist, one proof for each kept module (parts given as
-# module:budget[:NAME=VALUE,..]) and one for the top with the kept modules as boxes. Each
+# The RTL against the synthesized netlist, one proof for each module synthesized apart
+# (parts given as module:budget[:NAME=VALUE,..]), guided by the stages of its own run,
+# and one for the top with those modules as boxes. Each
 # proof has its folder with equiv.rc and equiv.time, and the parts file lists them. The
 # kit's only flip-flop with a set is a scan cell, so a register that resets to 1 holds
 # its complement, and the pairing allows that polarity.
