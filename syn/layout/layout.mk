@@ -22,14 +22,16 @@ EQUIV_BUDGET_lcr_decide := 600
 EQUIV_BUDGET_lcr_csr := 600
 EQUIV_ROUTE_BUDGET := 600
 
-# The whole-unit proofs of these three gave no answer, so their sub-modules are kept
-# apart in synthesis. Each is proved alone, as module:budget[:parameters], and the
+# The whole-unit proofs of these three gave no answer, so their sub-modules are
+# synthesized on their own, as module:budget[:parameters]. Each is proved alone, and the
 # unit's top with them as boxes.
 EQUIV_PARTS_lcr_fll := lcr_fll_pair:300 lcr_fll_cordic:600
 EQUIV_PARTS_lcr_pll := lcr_pll_det:300 lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SUM_W=17 \
   lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
 EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
-layout_kept = $(foreach part,$(EQUIV_PARTS_$(1)),$(firstword $(subst :, ,$(part))))
+part_field = $(word $(2),$(subst :, ,$(1)))
+layout_kept = $(foreach part,$(EQUIV_PARTS_$(1)),$(call part_field,$(part),1))
+layout_part_parameters = $(or $(strip $(foreach part,$(EQUIV_PARTS_$(1)),$(if $(filter $(2),$(call part_field,$(part),1)),$(call part_field,$(part),3)))),-)
 
 LAYOUT_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F)) $(wildcard rtl/include/*.vh)
 
@@ -41,11 +43,15 @@ pnr: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/equiv/rtl/parts $(LA
 pnr-synth: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/syn/netlist.v)
 pnr-layout: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/flow/done)
 
-# synthesis without register copies
+# synthesis without register copies, kept modules first, then the top with them as boxes
 $(LAYOUT_BUILD)/%/syn/netlist.v: $(LAYOUT_RTL) $(LAYOUT_SDC) tools/synth_layout.tcl
 	@mkdir -p $(@D)
-	$(call layout_synth,$*,$(call layout_lanes,$*),$(LAYOUT_SDC),$@,$(@D)/stages,$(@D),$(LAYOUT_CORES),$(call layout_kept,$*)) \
+	$(foreach part,$(call layout_kept,$*),mkdir -p $(@D)/$(part); \
+	  $(call layout_synth,$(part),$(call layout_part_parameters,$*,$(part)),$(LAYOUT_SDC),$(@D)/$(part)/netlist.v,$(@D)/$(part)/stages,$(@D)/$(part),$(LAYOUT_CORES),$(call layout_kept,$*)) \
+	  || { tail -n 20 $(@D)/$(part)/synth.log; exit 1; };)
+	$(call layout_synth,$*,$(call layout_lanes,$*),$(LAYOUT_SDC),$(@D)/top.v,$(@D)/stages,$(@D),$(LAYOUT_CORES),$(call layout_kept,$*)) \
 	  || { tail -n 20 $(@D)/synth.log; exit 1; }
+	$(call layout_join,$@,$(@D)/top.v $(foreach part,$(call layout_kept,$*),$(@D)/$(part)/netlist.v))
 
 # floorplan to routed netlist and final report
 $(LAYOUT_BUILD)/%/flow/done: $(LAYOUT_BUILD)/%/syn/netlist.v $(LAYOUT_CONFIG) $(wildcard syn/layout/*.tcl)
