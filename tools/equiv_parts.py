@@ -138,16 +138,15 @@ def run_job(folder, budget, slots):
     (folder / "equiv.time").write_text(f"{round(time.time() - start)} {budget}\n")
 
 
-# The kept modules' netlists follow the top's. Their boxes in the top lose the parameter
-# values of the text, because each netlist module is built for exactly those values.
+# The kept modules' netlists follow the top's. Their boxes lose the parameter values of
+# the text, because each netlist module is built for exactly those values.
 def join(output, top, parts):
-    text = Path(top).read_text()
-    names = [next(MODULE.finditer(Path(part).read_text())).group(1) for part in parts]
+    texts = [Path(top).read_text()] + [Path(part).read_text() for part in parts]
+    names = [next(MODULE.finditer(text)).group(1) for text in texts[1:]]
     for name in names:
-        text = re.sub(rf"^(\s*{re.escape(name)})\s+#\(.*?\)\s+(\S+\s*\()", r"\1 \2", text,
-                      flags=re.MULTILINE)
-    text += "".join("\n" + Path(part).read_text() for part in parts)
-    Path(output).write_text(text)
+        texts = [re.sub(rf"^(\s*{re.escape(name)})\s+#\(.*?\)\s+(\S+\s*\()", r"\1 \2", text,
+                        flags=re.MULTILINE) for text in texts]
+    Path(output).write_text("\n".join(texts))
 
 
 def main():
