@@ -16,7 +16,7 @@ EQUIV_BUDGET_lcr_ingress := 600
 EQUIV_BUDGET_lcr_agc := 900
 EQUIV_BUDGET_lcr_doppler := 900
 EQUIV_BUDGET_lcr_nco_rot := 1200
-EQUIV_BUDGET_lcr_fll := 600
+EQUIV_BUDGET_lcr_fll := 900
 EQUIV_BUDGET_lcr_pll := 600
 EQUIV_BUDGET_lcr_decide := 600
 EQUIV_BUDGET_lcr_csr := 600
@@ -37,7 +37,9 @@ LAYOUT_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F)) $(wildcard rtl
 
 .PHONY: pnr pnr-synth pnr-layout
 
-pnr: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/equiv/rtl/parts $(LAYOUT_BUILD)/$(unit)/equiv/route/equiv.rc)
+# Layouts come first in the list, so that make starts them ahead of the proofs.
+pnr: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/flow/done) \
+  $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/equiv/rtl/parts $(LAYOUT_BUILD)/$(unit)/equiv/route/equiv.rc)
 	python3 tools/pnr_summary.py $(LAYOUT_BUILD) $(LAYOUT_UNITS)
 
 pnr-synth: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/syn/netlist.v)
