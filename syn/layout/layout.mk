@@ -1,5 +1,5 @@
 # Unit-by-unit layout at 8 lanes and the equivalence check of each routed netlist.
-# make -j3 pnr runs three units at a time, each with LAYOUT_CORES threads.
+# make -j4 pnr runs four layouts at a time, each with LAYOUT_CORES threads.
 
 LAYOUT_UNITS := lcr_ingress lcr_agc lcr_doppler lcr_nco_rot lcr_fll lcr_pll lcr_decide lcr_csr
 LAYOUT_LANES := 8
@@ -37,8 +37,11 @@ LAYOUT_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F)) $(wildcard rtl
 
 .PHONY: pnr pnr-synth pnr-layout
 
-# Layouts come first in the list, so that make starts them ahead of the proofs.
-pnr: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/flow/done) \
+# Layouts start ahead of the proofs, the longest first, and a unit's first proof waits
+# for its layout, so that waiting proofs do not hold make's jobs while layouts could run.
+LAYOUT_ORDER := lcr_pll lcr_nco_rot lcr_fll lcr_decide lcr_agc lcr_csr lcr_doppler lcr_ingress
+
+pnr: $(foreach unit,$(LAYOUT_ORDER),$(LAYOUT_BUILD)/$(unit)/flow/done) \
   $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/equiv/rtl/parts $(LAYOUT_BUILD)/$(unit)/equiv/route/equiv.rc)
 	python3 tools/pnr_summary.py $(LAYOUT_BUILD) $(LAYOUT_UNITS)
 
@@ -66,7 +69,7 @@ $(LAYOUT_BUILD)/%/flow/done: $(LAYOUT_BUILD)/%/syn/netlist.v $(LAYOUT_CONFIG) $(
 # The routed netlist is proved against the RTL in two steps: the RTL against the
 # synthesized netlist, part by part where modules are kept, and that netlist against the
 # routed one. The parts file lists the proofs of the first step.
-$(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v
+$(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v | $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)
 	$(call equiv_parts,$*,$(call layout_lanes,$*),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*))
 
