@@ -210,8 +210,13 @@ through lcr_pll and lcr_nco_rot, the commit path and the output buffer do not ge
 with fewer lanes. Only the lane trees lose a level or two.
 
 Each unit is synthesized for layout without register copies and with every register of
-the RTL kept, and the flow then takes it from floorplan to a routed netlist at the slow
-(1.08 V, 125 C) and fast (1.32 V, -40 C) corners. The clock is the 10.42 ns of
+the RTL kept. lcr_fll, lcr_pll and lcr_decide are synthesized in parts, so that their
+equivalence proofs decide (``tools/README.rst``). Each of their sub-modules is synthesized
+alone under the unit SDC and is a black box in the run of the unit's top, and the netlists
+are joined before layout. A part's ports thus get the budgets of unit ports in synthesis,
+while the layout times and repairs the joined netlist as one. The flow then takes each
+unit from floorplan to a routed netlist at the slow (1.08 V, 125 C) and fast (1.32 V,
+-40 C) corners. The clock is the 10.42 ns of
 ``syn/lcr.sdc`` with its 0.25 ns uncertainty, which counts for hold as well. Repair aims
 at 0.05 ns of setup slack, because the extraction after routing reads a little slower
 than the estimates that repair works from, and at 0.2 ns of hold slack. Hold padding is
@@ -247,25 +252,27 @@ are timed. There are no timing exceptions in the unit SDC.
 Results
 ~~~~~~~
 
-``make -j4 pnr`` gave the figures below. Cells exclude fillers and decaps, so they
-include the hold buffers, which are most of the growth over synthesis (lcr_ingress goes
-from 814 cells to about 2,000). Every net is routed and the router reports no DRC
-violation in any unit.
+``make -j4 pnr`` gave the figures below on the release candidate. Cells exclude fillers
+and decaps, so they include the hold buffers, which are most of the growth over synthesis
+(lcr_ingress goes from 820 cells to about 2,000). Every net is routed and the router
+reports no DRC violation in any unit.
 
 =============  ======  ============  ===========  ==========  ==========  ==========  ==========
 unit           cells   area (um^2)   utilization  setup slow  hold slow   setup fast  hold fast
 =============  ======  ============  ===========  ==========  ==========  ==========  ==========
-lcr_ingress     2,022        32,322  63 %         +0.043 ns   +0.601 ns   +0.744 ns   +0.195 ns
-lcr_agc        14,368       174,277  41 %         +0.049 ns   +0.708 ns   +0.743 ns   +0.183 ns
-lcr_doppler     6,534       105,560  48 %         +0.110 ns   +0.740 ns   +0.758 ns   +0.182 ns
-lcr_nco_rot    23,809       257,119  39 %         +0.150 ns   +0.697 ns   +0.770 ns   +0.172 ns
-lcr_fll        22,465       248,921  38 %         +0.060 ns   +0.716 ns   +0.757 ns   +0.183 ns
-lcr_pll        32,600       359,503  38 %         +0.118 ns   +0.706 ns   +0.751 ns   +0.167 ns
-lcr_decide     14,941       185,346  40 %         +0.125 ns   +0.685 ns   +0.763 ns   +0.179 ns
-lcr_csr         6,719        98,556  50 %         +0.065 ns   +0.589 ns   +0.749 ns   +0.172 ns
+lcr_ingress     2,042        32,545  63 %         +0.058 ns   +0.598 ns   +0.746 ns   +0.182 ns
+lcr_agc        14,022       172,332  41 %         +0.117 ns   +0.720 ns   +0.764 ns   +0.170 ns
+lcr_doppler     6,664       106,130  48 %         +0.121 ns   +0.712 ns   +0.766 ns   +0.176 ns
+lcr_nco_rot    24,584       268,890  39 %         +0.137 ns   +0.702 ns   +0.767 ns   +0.173 ns
+lcr_fll        23,836       264,759  38 %         +0.122 ns   +0.714 ns   +0.771 ns   +0.174 ns
+lcr_pll        44,064       494,498  39 %         +0.111 ns   +0.627 ns   +0.758 ns   +0.155 ns
+lcr_decide     11,707       147,090  41 %         +0.162 ns   +0.757 ns   +0.775 ns   +0.187 ns
+lcr_csr         6,831       100,775  50 %         +0.079 ns   +0.599 ns   +0.751 ns   +0.164 ns
 =============  ======  ============  ===========  ==========  ==========  ==========  ==========
 
-The largest unit, lcr_pll, stays under the limit of 40,000 cells for one layout run.
-Its latest path is the delay-compensation recurrence (``pll_delta`` to ``pll_dv``), and
-that of lcr_fll starts at the ``pll_fll_restart`` input. Before repair aimed at 0.05 ns
-these two missed by 0.011 ns and 0.001 ns after the final extraction.
+Timing is met in every unit with the parts apart. lcr_pll, however, is over the limit of
+40,000 cells for one layout run, so ``make pnr`` fails on it. This comes from the RTL
+rather than the split: the same RTL synthesized flat and laid out with the same settings
+took 42,152 cells (+0.113 ns setup at the slow corner, +0.159 ns hold at the fast one).
+Synthesis in parts adds about 1,900 cells to lcr_pll (39,661 against 37,539 before
+layout).
