@@ -84,7 +84,7 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | 4 pull-in, PLL alone, BLT 0.001 | within 2x of (8) | 5 MHz: 13.2 us against 14.4 us (0.92); 10 MHz: 68.3 us against 57.4 us (1.19) | `make sim TEST=pullin DF_MHZ=5` and `DF_MHZ=10` (BLT 0.001, 10 dB, seeds 21 and 22) |
 | 4 pull-in, serial loop of the reference | reported | 0.81 and 0.80 of (8) | `build/lcr_ref --pll-only --blt 0.001 --df 5e6 --esn0 10 --report pullin --model serial` |
 | clock | 96 MHz, IHP SG13G2 slow corner | met by +0.08 ns (synthesis layout estimate), 333,496 cells, area 3.69 mm^2 | `make synth` |
-| layout, 8-lane units | every net routed, no DRC violation, no negative slack at the slow and fast corners | met in all 8 units, worst setup +0.043 ns (lcr_ingress, slow), worst hold +0.167 ns (lcr_pll, fast), largest unit 32,600 cells | `make -j4 pnr` |
+| layout, 8-lane units | every net routed, no DRC violation, no negative slack at the slow and fast corners | met in all 8 units, worst setup +0.058 ns (lcr_ingress, slow), worst hold +0.155 ns (lcr_pll, fast); lcr_pll has 44,064 cells, over the 40,000 of one run | `make -j4 pnr` |
 | coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.6 % branches, 51 of 51 cover points | `make coverage` |
 | formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
 | mutants | 30 one-line faults, at most two waived | 25 caught by a test, 4 proved equal by eqy, 1 waived | `make mutants` |
@@ -112,11 +112,12 @@ known, with its reason.
   block is too large for one run (see `doc/timing.rst`). It is a release step outside the
   per-landing CI. The full-size netlist of `make synth`, with its register copies, has
   not been proved equivalent.
-- `make pnr` fails on equivalence: the proofs of the RTL against the synthesized netlist
-  of lcr_fll, lcr_pll and lcr_decide give no answer within their budgets (1800, 1800 and
-  1200 s). The other five units are proved from RTL to routed netlist, and the step from
-  synthesized to routed netlist is proved for all eight. lcr_obuf and lcr_lockdet alone
-  prove in seconds, so splitting the proof along kept module boundaries is the next step.
+- `make pnr` fails on the release candidate. lcr_pll is laid out with 44,064 cells, over
+  the limit of 40,000 for one run (42,152 when synthesized flat). lcr_fll, lcr_pll and
+  lcr_decide are now synthesized and proved in parts (see `tools/README.rst`), and two
+  parts give no answer against their RTL: the top of lcr_fll within 900 s and
+  lcr_pll_loop after 579 s. Every other part and unit is proved from RTL to routed
+  netlist.
 - The synthesized netlist has not been simulated, neither with a top-level test nor from
   an unknown start state.
 - The full-size synthesis meets 96 MHz by only 0.08 ns in its layout estimate, and it
