@@ -88,7 +88,8 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | 4 pull-in, serial loop of the reference | reported | 0.81 and 0.80 of (8) | `build/lcr_ref --pll-only --blt 0.001 --df 5e6 --esn0 10 --report pullin --model serial` |
 | 8 lanes, pull-in and tracking | reported | 2.5 MHz: 204.8 us against 229.8 us (0.89); -0.40 dB at BLT 0.001, 10 dB | `make sim TEST=pullin DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 SEED=5 LANES=8`, `make sim TEST=variance BLT=0.001 ESN0_DB=10 NSYM=1048576 SEED=1 LANES=8` |
 | clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.11 ns beyond it (synthesis layout estimate); recurrence and detector path above +0.23 ns beyond it; 328,265 cells, 3.69 mm^2 | `make synth` |
-LAYOUT_ROWS
+| layout, 8-lane units | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, each run under 40,000 cells | all 8 units routed with no DRC violation and no negative slack; worst setup +0.058 ns (lcr_ingress, slow), worst hold +0.155 ns (lcr_pll, fast); lcr_pll has 44,064 cells, over the limit | `make -j4 pnr` |
+| equivalence, 8-lane units | every routed netlist proved equal to its RTL | 6 of 8 units proved from RTL to routed netlist; top of lcr_fll and lcr_pll_loop undecided (900 and 579 s) | `make -j4 pnr` |
 | netlist simulation | one top-level test on the layout-size netlist; control outputs known after reset from unknown values | smoke test at 8 lanes passes from random and from unknown register values, control outputs known from the first clock after reset, first beat equal to the model | `make gls` |
 | coverage | 90 % of lines and branches, the test plan's cover points | 98.5 % lines, 97.1 % branches, 51 of 51 cover points | `make coverage` |
 | formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
@@ -135,7 +136,19 @@ known, with its reason.
   equivalent to the RTL and has not been laid out. Layout runs unit by unit at 8 lanes
   (`doc/timing.rst`), because the block is too large for one layout run at any lane
   count.
-LAYOUT_ISSUES
+- `make pnr` fails on this build, after two attempts at its equivalence proofs. Every
+  unit is laid out with all nets routed, no router DRC violation and no negative setup or
+  hold slack at either corner, but lcr_pll takes 44,064 cells, over the limit of 40,000
+  for one layout run (42,152 when synthesized flat). lcr_fll, lcr_pll and lcr_decide are
+  synthesized and proved in parts (`tools/README.rst`), and two parts give no answer
+  against their RTL: the top of lcr_fll within its 900 s and lcr_pll_loop, where the
+  checker stopped after 579 s. Every other part and unit is proved from RTL to routed
+  netlist, and every routed netlist equals its synthesized one.
+- The unit SDC of layout (`syn/layout/unit.sdc`) repeats the period and uncertainty of
+  `syn/lcr.sdc` rather than sourcing them. Its port budgets assume the neighbouring
+  register changes 0.1 ns after the edge and ignore the driver's clock latency, which is
+  pessimistic for hold, so each unit port gets about 0.5 ns of hold padding (lcr_ingress
+  grows from 814 to about 2,000 cells).
 - The synthesized netlist is simulated only with the smoke test, at 8 lanes and outside
   CI (`make gls`). In that mode three inner signals that the test waits on follow the
   model, and the netlist is the whole block synthesized at once rather than the unit
