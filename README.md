@@ -104,8 +104,8 @@ critical Es/N0 at BLT 0.0005 is -11.5 dB, where the reference observes about -8 
 ## Known issues
 
 Each line is a check that was not run, a target that was missed or a weakness that is
-known, with its reason. This build is not release 1.0: `make pnr` fails (the first item
-on layout below) and the slip estimator has a known failure.
+known, with its reason. This build is not release 1.0, because `make pnr` fails and the
+slip estimator has a known failure (both below).
 
 - Slips are miscounted at low Es/N0, and the `slips` run fails (listed in
   `TB_KNOWN_FAIL`, `make sim TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576`). The
