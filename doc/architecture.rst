@@ -572,16 +572,29 @@ The lock flag that block n sees at edge 7 is the register value in that cycle. B
 
 Lock and slip detectors (edge 8, valid slots only, all held in holdover, 28 bits
 signed). At every edge at which the sequencer's clear register (``pll_lock_clear``) is
-high, LA, LB, SR, SI and the lock flag are cleared instead, whether the slot is valid or
-not, and no lock-lost event is raised for it. The pending slip flag is not cleared.
+high, LA, LB, SR, SI, the lock flag and the slip arm are cleared instead, whether the
+slot is valid or not, and no lock-lost event is raised for it. The pending slip flag is
+not cleared.
 
 * ``LA <= LA + (((A << 8) - LA) >>> LOCK_SH)``, likewise ``LB`` from B;
 * ``SR <= SR + (((A << 8) - SR) >>> SLIP_SH)``, likewise ``SI`` from C;
 * while clear, the lock flag is set when ``LB > 0`` and ``256 LA >= LOCK_ON LB``, and
   while set it is cleared when ``256 LA < LOCK_OFF LB``, both with the LA and LB of
   before this update;
-* a slip is counted while locked when the new SR is negative and SI changes sign; from
-  SI >= 0 to SI < 0 is a positive slip (the phase error grew through pi/2).
+* a crossing is an update in which the new SR is negative and SI changes sign, positive
+  from SI >= 0 to SI < 0 (the phase error grew through pi/2) and negative the other way;
+* while the lock flag is clear (before this update) the slip arm is cleared;
+* while locked and not armed, a crossing arms the detector with its direction;
+* while armed, a crossing in the other direction disarms it, because the vector went
+  back the way it came, and a crossing in the same direction leaves it armed;
+* while armed, an update whose new SR is zero or positive disarms it, and counts a slip
+  in the armed direction when the new SI lies on the far side of the real axis (SI < 0
+  after a positive crossing, SI >= 0 after a negative one).
+
+A slip is therefore counted only once the averaged y^2 vector has turned through the
+negative real axis and come out into the right half-plane beyond it. A vector that
+wavers on the negative axis arms and disarms without counting, and a slip is reported
+a few blocks after the crossing, when SR turns positive again.
 
 A slip sets a pending flag that goes out in the status of the next valid slot to pass
 edge 7 after it, and the flag is consumed there. If the output buffer then drops that
