@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Each row is a fault they could show, with its
 failing case, its severity, the fix taken into the design and the test or run that
-covers it. Rows 12 and 13 came from later reviews of the architecture and of changes to
-it. Each covering test named here exists and runs in ``make test``.
+covers it. Rows 12 onwards came from later reviews of the architecture and of changes to
+it. Each covering test or run named here exists. The simulation runs are part of
+``make test``, while ``make synth`` and ``make pnr`` are release steps outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -95,7 +96,7 @@ it. Each covering test named here exists and runs in ``make test``.
      - medium
      - Lane count as a parameter, layout at 8 lanes from the same configuration, full
        size synthesized and timed.
-     - ``make synth`` (layout at 8 lanes not run yet, see the known issues)
+     - ``make synth``; ``make pnr`` at 8 lanes, unit by unit
    * - 11
      - The phase is in cycles but the gains were set as K1 and K1 K2 in radians: loop
        gain 2 pi too high and BLT 0.001 unstable, and both C models would agree with it.
@@ -154,7 +155,7 @@ it. Each covering test named here exists and runs in ``make test``.
      - low
      - The interface states that 3 acts as 0, the automatic gear, which both already
        did.
-     - not covered by a test (see the known issues in the README)
+     - ``make sim TEST=modes`` (GEAR 3 in TRACK acts as the automatic gear)
    * - 18
      - LANES was allowed as any multiple of 8, but N = 24 makes the reset AGC_TARGET,
        the sum widths and the FLL window length fractional, and N = 64 overflows the
