@@ -583,18 +583,28 @@ not cleared.
   before this update;
 * a crossing is an update in which the new SR is negative and SI changes sign, positive
   from SI >= 0 to SI < 0 (the phase error grew through pi/2) and negative the other way;
-* while the lock flag is clear (before this update) the slip arm is cleared;
-* while locked and not armed, a crossing arms the detector with its direction;
-* while armed, a crossing in the other direction disarms it, because the vector went
-  back the way it came, and a crossing in the same direction leaves it armed;
+* while not armed, a crossing arms the detector with its direction if the lock flag
+  (before this update) is set;
+* while armed, a crossing disarms it, because the vector went back the way it came
+  (the crossing that armed it left SI on the far side, so the next sign change is
+  always the other way);
 * while armed, an update whose new SR is zero or positive disarms it, and counts a slip
   in the armed direction when the new SI lies on the far side of the real axis (SI < 0
-  after a positive crossing, SI >= 0 after a negative one).
+  after a positive crossing, SI >= 0 after a negative one), whether or not the lock
+  flag is still set.
 
-A slip is therefore counted only once the averaged y^2 vector has turned through the
-negative real axis and come out into the right half-plane beyond it. A vector that
-wavers on the negative axis arms and disarms without counting, and a slip is reported
-a few blocks after the crossing, when SR turns positive again.
+The arm and its direction reset to 0. A slip is counted only once the averaged y^2
+vector has turned through the negative real axis and come out into the right
+half-plane beyond it. A vector that wavers on the negative axis arms and disarms
+without counting. The slip is reported when SR turns positive again, which comes later
+than the crossing by the time the average takes to follow the vector. The arm is
+kept when the lock flag drops during a slip, because the lock statistic dips while the
+phase error passes pi/2 and would otherwise lose the slip it is meant to report.
+
+The estimator counts turns of the loop's own phase error that the average can follow.
+A step of the carrier phase by pi leaves y^2 unchanged, so it costs one decoded bit and
+counts nothing (the pijump test shows this). A slip that completes in fewer blocks than
+the average needs to follow it, about 2^SLIP_SH, can also pass without a crossing.
 
 A slip sets a pending flag that goes out in the status of the next valid slot to pass
 edge 7 after it, and the flag is consumed there. If the output buffer then drops that
