@@ -1,8 +1,7 @@
-# Doppler segment queue, bounded at 20 clocks from reset because the queued segments are
-# not visible at the ports, so induction cannot close
+# Doppler segment queue, k-induction over 1 clock
 [options]
-mode bmc
-depth 20
+mode prove
+depth 1
 
 [engines]
 smtbmc bitwuzla

@@ -120,6 +120,21 @@ module lcr_doppler_formal (
 
   always @(posedge clk) started <= 1'b1;
 
+  // Invariants for induction. The harness writes its queue at pushed[2:0] and the unit at
+  // its tail, so both hold a segment in the same slot and only the slots between head and
+  // tail are compared. The ramp is split as the unit splits its accumulator.
+  localparam int LOW_W = 26;
+  logic [ 2:0] slot_offset[DEPTH];
+  logic [DEPTH-1:0] live;
+  wire  [LOW_W:0] ramp_ahead = {1'b0, ramp[LOW_W-1:0]} + {1'b0, ramp_rate[LOW_W-1:0]};
+
+  always @(*) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      slot_offset[i] = 3'(i) - ref_head;
+      live[i] = {1'b0, slot_offset[i]} < ref_count;
+    end
+  end
+
   always @(*) begin
     if (!started) assume (!rst_n);
 
@@ -149,6 +164,27 @@ module lcr_doppler_formal (
       if (armed && !applied)
         assert (f_eph - last_f_eph == 32'($signed(last_rate) >>> FRAC) ||
                 f_eph - last_f_eph == 32'($signed(last_rate) >>> FRAC) + 1);
+
+      // pointers and stored segments
+      assert (ref_count <= DEPTH);
+      assert (dut.dop_head == ref_head);
+      assert (dut.dop_tail == pushed[2:0]);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (live[i]) begin
+          assert (dut.dop_seg_start[i] == ref_start[i]);
+          assert (dut.dop_seg_freq[i] == ref_freq[i]);
+          assert (dut.dop_seg_rate[i] == ref_rate[i]);
+          assert (ref_freq[i][3:0] == head_tag + 4'(slot_offset[i]));
+        end
+      end
+
+      // accumulator halves, the lower one a step ahead
+      assert (dut.dop_rate == ramp_rate);
+      assert (dut.dop_acc_high == ramp[51:LOW_W]);
+      assert (dut.dop_acc_low == ramp[LOW_W-1:FRAC]);
+      assert ({dut.dop_acc_carry, dut.dop_acc_low_ahead} == ramp_ahead);
+      assert (applied_tag == applied_freq[3:0]);
+      if (expect_applied) assert (applied_freq == ramp[51:FRAC]);
     end
   end
 `endif

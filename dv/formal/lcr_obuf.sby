@@ -1,8 +1,7 @@
-# Output buffer, bounded at 20 clocks from reset because the beats held inside are
-# not visible at the ports, so induction cannot close
+# Output buffer, k-induction over 6 clocks: the five-clock progress window and one more
 [options]
-mode bmc
-depth 20
+mode prove
+depth 6
 
 [engines]
 smtbmc bitwuzla

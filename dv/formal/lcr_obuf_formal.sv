@@ -163,6 +163,21 @@ module lcr_obuf_formal (
   logic started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
+  // Invariants for induction. The read pointer advances with every beat that leaves, so
+  // it equals next_out modulo the depth, and a held beat sits at its offset from it with
+  // the tag of that place in the sequence.
+  logic [      2:0] slot_offset [DEPTH];
+  logic [DEPTH-1:0] live;
+  logic [TAG_W-1:0] slot_tag    [DEPTH];
+
+  always @(*) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      slot_offset[i] = 3'(i) - next_out[2:0];
+      live[i] = {1'b0, slot_offset[i]} < level;
+      slot_tag[i] = {dut.obuf_mem[i][TAG_GAP], 1'b0, next_out + SEQ_W'(slot_offset[i])};
+    end
+  end
+
   always @(posedge clk) begin
     if (!started) assume (!rst_n);
 
@@ -206,6 +221,14 @@ module lcr_obuf_formal (
 
       // progress: the buffer drains one beat per ready clock after the first transfer
       assert (level <= debt + 1);
+
+      // pointers, flags and held beats
+      assert (SEQ_W'(level) == next_in - next_out);
+      assert (dut.obuf_rd_ptr == next_out[2:0]);
+      assert (dut.obuf_gap_pending == gap_pending);
+      assert (dut.obuf_hold_one == (stalled && !last_tkeep[2*KEEP_W-1]));
+      for (int i = 0; i < DEPTH; i++)
+        if (live[i]) assert (dut.obuf_mem[i] == expand(slot_tag[i], slot_tag[i][TAG_GAP]));
     end
   end
 `endif
