@@ -14,13 +14,24 @@ module lcr_doppler_props (
     input logic        dop_late,
     input logic [ 3:0] dop_count,
     input logic        dop_full,
-    input logic        dop_empty
+    input logic        dop_empty,
+    input logic [ 2:0] dop_head,
+    input logic [ 2:0] dop_tail,
+    input logic [47:0] dop_seg_start[8],
+    input logic [31:0] dop_seg_freq [8],
+    input logic [31:0] dop_seg_rate [8],
+    input logic [31:0] dop_rate,
+    input logic [25:0] dop_acc_high,
+    input logic [ 5:0] dop_acc_low,
+    input logic [25:0] dop_acc_low_ahead,
+    input logic        dop_acc_carry
 );
 
   // disable iff reads rst_n as a plain signal next to the design's asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
   localparam int DEPTH = 8;
   localparam int FRAC = 20;
+  localparam int LOW_W = 26;
 
   // Reference queue in push order. Pushes and pops are counted modulo 16, so a lost or
   // extra entry shows as a count mismatch instead of wrapping.
@@ -40,6 +51,21 @@ module lcr_doppler_props (
   logic [51:0] ramp;
   logic [31:0] ramp_rate;
   wire [31:0] rate_whole = 32'($signed(ramp_rate) >>> FRAC);
+  wire [LOW_W:0] ramp_ahead = {1'b0, ramp[LOW_W-1:0]} + {1'b0, ramp_rate[LOW_W-1:0]};
+
+  // Only the slots from head to tail hold segments, and each must equal the reference slot
+  // of the same index.
+  logic [2:0] offset[DEPTH];
+  logic [DEPTH-1:0] stored_ok;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      offset[i] = 3'(i) - ref_head;
+      stored_ok[i] = {1'b0, offset[i]} >= ref_count ||
+                     (dop_seg_start[i] == ref_start[i] && dop_seg_freq[i] == ref_freq[i] &&
+                      dop_seg_rate[i] == ref_rate[i]);
+    end
+  end
 
   // A property that looks back or ahead is held off until the second edge after a reset,
   // because a reset pulse that falls between two edges is seen by no edge.
@@ -129,6 +155,19 @@ module lcr_doppler_props (
   assert property (@(posedge clk) disable iff (!rst_n)
       armed && !dop_applied |-> dop_f_eph - $past(dop_f_eph) == $past(rate_whole) ||
                                 dop_f_eph - $past(dop_f_eph) == $past(rate_whole) + 32'd1);
+
+  // pointers, stored segments and the two accumulator halves
+  a_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dop_head == ref_head && dop_tail == pushed[2:0]);
+
+  a_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) &stored_ok);
+
+  a_accumulator :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dop_rate == ramp_rate && dop_acc_high == ramp[51:LOW_W] &&
+      dop_acc_low == ramp[LOW_W-1:FRAC] && {dop_acc_carry, dop_acc_low_ahead} == ramp_ahead);
 
   // verilog_format: on
 
