@@ -175,21 +175,25 @@ Formal proofs
 The output buffer, the register block and the Doppler segment queue are also checked
 with SymbiYosys (``make formal``). Each harness in ``dv/formal`` drives its unit's inputs
 freely after a reset at the start, keeps a small reference of what ``interface.rst``
-promises and asserts at every clock that the unit agrees with it. The same properties run
-in every simulation as concurrent assertions, from ``lcr_obuf_props``, ``lcr_csr_props``
+promises and asserts at every clock that the unit agrees with it. All three proofs are
+by k-induction, so they hold at any distance from reset. The same properties run in
+every simulation as concurrent assertions, from ``lcr_obuf_props``, ``lcr_csr_props``
 and ``lcr_doppler_props`` beside the designers' checkers. A job passes only with a zero
-exit and PASS in its status file.
+exit and PASS in its status file. The times in the table are those of the last
+``make formal``, which took 53 s in all.
 
-===========  ===========  =============  ======  =============================================
-unit         size         mode           depth   covers
-===========  ===========  =============  ======  =============================================
-lcr_obuf     LANES = 8    bounded        20      order, no loss or repeat, drops, stability,
-                                                 progress bounds
-lcr_csr                   k-induction    12      wait states, commit window, command pulses,
-                                                 refused push, decode, interrupts, counters
-lcr_doppler               bounded        20      order, count, full and empty, flush, flush
-                                                 with push, applied and late timing, ramp
-===========  ===========  =============  ======  =============================================
+===========  ===========  =============  ======  =====  =========================================
+unit         size         mode           depth   time   covers
+===========  ===========  =============  ======  =====  =========================================
+lcr_obuf     LANES = 8    k-induction    6       6 s    order, no loss or repeat, drops,
+                                                        stability, progress bounds, held beats
+lcr_csr                   k-induction    12      39 s   wait states, commit window, command
+                                                        pulses, refused push, decode,
+                                                        interrupts, counters
+lcr_doppler               k-induction    1       6 s    order, count, full and empty, flush,
+                                                        flush with push, applied and late
+                                                        timing, ramp, stored segments
+===========  ===========  =============  ======  =====  =========================================
 
 For the output buffer the harness writes a tag into every beat: the beat's number among
 the kept beats, a poison bit on a beat that a full, undrained buffer must drop, and
@@ -202,15 +206,35 @@ after every drop, and the sticky overflow. Two progress bounds are proved. With
 ``tready`` high for five clocks in a row, every beat written before them has left (four
 are not enough, because the transfer that ends a stall may take a single beat). The count
 never exceeds a stall debt plus one, where the debt grows by one for each clock with
-``tready`` low and shrinks by one for each later clock with ``tready`` high. The proof is
-bounded because the beats held inside the buffer are not visible at the ports, and 20
-clocks cover a fill from empty, a drop and a full drain.
+``tready`` low and shrinks by one for each later clock with ``tready`` high.
 
-The queued segments of the Doppler unit are not visible at its ports either, so that
-proof is bounded too, at 20 clocks, which fills the queue and wraps both pointers. Each
-pushed segment carries its sequence number in the low bits of its frequency, so a lost,
-repeated or reordered segment shows up as a wrong value when it is applied. The harness
+Because the beats held inside the buffer are not visible at the ports, the harness reads
+the buffer's registers and ties them to its reference with these invariants:
+
+* The count equals the kept beats written minus the beats taken, modulo 32.
+* The read pointer equals the beats taken, modulo 8.
+* The stall flag is set exactly when a stall began with one beat shown.
+* The pending ``gap_out`` flag equals the reference's.
+* The entry at offset k from the read pointer, for every k below the count, holds the
+  beat tagged with the sequence number of the oldest beat plus k.
+
+Entries outside the count are left free. Induction needs six clocks, because the first
+progress bound looks back over five. For example, with the read pointer at 6 and a count
+of 3, slots 6, 7 and 0 must hold three consecutive tags and slots 1 to 5 may hold anything.
+
+For the Doppler unit each pushed segment carries its sequence number in the low bits of
+its frequency, so a lost, repeated or reordered segment shows up as a wrong value when it
+is applied. The harness writes its own copy of every segment at the push count modulo 8,
+which is where the unit's tail points, and asserts that the head and tail pointers equal
+the reference's, that every slot from head to tail equals the copy and carries the head's
+tag plus its offset (so the tags held are distinct and increasing), and that the
+two halves of the split accumulator match the reference ramp, the lower half one step
+ahead together with its carry. With these the proof closes at one clock. The harness
 assumes the CSR's guarantee that no push without a flush arrives while the queue is full.
+
+In simulation the same invariants are checked against a shadow copy of the real beats and
+segments, written at the same slots. The facts about the harness's own tags have no
+simulation twin, because simulation carries no tags.
 
 For the register block the APB master is assumed legal. The proof covers the commit
 request in the clock after a COMMIT write and never otherwise, COMMIT_BUSY for exactly 8
