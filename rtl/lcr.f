@@ -14,6 +14,9 @@ rtl/lcr_rotator.v
 rtl/lcr_nco_rot.v
 rtl/lcr_fll_pair.v
 rtl/lcr_fll_cordic.v
+rtl/lcr_fll_group.v
+rtl/lcr_fll_window.v
+rtl/lcr_fll_gate.v
 rtl/lcr_fll.v
 rtl/lcr_pll_det.v
 rtl/lcr_pll_comp.v

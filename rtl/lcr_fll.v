@@ -45,11 +45,10 @@ module lcr_fll (
   localparam integer LANE_BITS = $clog2(LANES);
   localparam integer GROUP_BITS = (LANE_BITS < 3) ? LANE_BITS : 3;
   localparam integer GROUPS = 1 << (LANE_BITS - GROUP_BITS);
+  localparam integer GROUP_LANES = 1 << GROUP_BITS;
   localparam integer GROUP_W = SQUARE_W + GROUP_BITS;
   localparam integer COUNT_W = (1 << FIELD_W) - LANE_BITS;
   localparam integer TIMER_W = 5;
-  localparam integer MAG_W = LCR_FLL_ACC_W + 1;
-  localparam integer GATE_PROD_W = LCR_FLL_ACC_W + GATE_W;
   localparam integer EST_SHIFT = LCR_FREQ_W - LCR_FLL_ANGLE_W;
   localparam integer STEP_PRE_W = LCR_FREQ_W + 1;
   localparam integer SUM_W = LCR_FREQ_W + 2;
@@ -59,8 +58,6 @@ module lcr_fll (
   localparam integer PREP_INDEX = DUE_INDEX - 1;
   localparam integer LAST_INDEX = LCR_FLL_SOLVE_CLOCKS + LCR_FLL_GUARD_CLOCKS - 2;
 
-  localparam [TIMER_W-1:0] MAG_CLOCK = 0;
-  localparam [TIMER_W-1:0] SUM_CLOCK = 1;
   localparam [TIMER_W-1:0] PREP_CLOCK = PREP_INDEX[TIMER_W-1:0];
   localparam [TIMER_W-1:0] DUE_CLOCK = DUE_INDEX[TIMER_W-1:0];
   localparam [TIMER_W-1:0] LAST_CLOCK = LAST_INDEX[TIMER_W-1:0];
@@ -95,10 +92,6 @@ module lcr_fll (
   output reg [LCR_FREQ_W-1:0] fll_handoff_step;
   output reg [LCR_FREQ_W-1:0] fll_estimate;
   output reg fll_update;
-
-  integer lane;
-  integer group;
-  integer part;
 
   // slot sideband
   reg fll_valid_s6;
@@ -176,40 +169,27 @@ module lcr_fll (
   // of eight lanes, three trees of unsigned squares in place of a product per lane for
   // 2 Re u Im u. Edge 8 forms ZRb = A - B, ZMb = A + B and ZIb = C - A - B inside the
   // window add, so neither clock carries a whole 32-lane tree.
-  reg [GROUPS*GROUP_W-1:0] fll_re_part;
-  reg [GROUPS*GROUP_W-1:0] fll_im_part;
-  reg [GROUPS*GROUP_W-1:0] fll_sum_part;
+  wire [GROUPS*GROUP_W-1:0] fll_re_s7;
+  wire [GROUPS*GROUP_W-1:0] fll_im_s7;
+  wire [GROUPS*GROUP_W-1:0] fll_sum_s7;
 
-  always @(*) begin
-    fll_re_part  = {(GROUPS * GROUP_W) {1'b0}};
-    fll_im_part  = {(GROUPS * GROUP_W) {1'b0}};
-    fll_sum_part = {(GROUPS * GROUP_W) {1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      group = lane >> GROUP_BITS;
-      fll_re_part[group*GROUP_W+:GROUP_W] = fll_re_part[group*GROUP_W+:GROUP_W] +
-          {{GROUP_BITS{1'b0}}, fll_re_sq[lane*SQUARE_W+:SQUARE_W]};
-      fll_im_part[group*GROUP_W+:GROUP_W] = fll_im_part[group*GROUP_W+:GROUP_W] +
-          {{GROUP_BITS{1'b0}}, fll_im_sq[lane*SQUARE_W+:SQUARE_W]};
-      fll_sum_part[group*GROUP_W+:GROUP_W] = fll_sum_part[group*GROUP_W+:GROUP_W] +
-          {{GROUP_BITS{1'b0}}, fll_sum_sq[lane*SQUARE_W+:SQUARE_W]};
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      lcr_fll_group #(
+          .GROUP_LANES(GROUP_LANES)
+      ) u_group (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .fll_re_sq (fll_re_sq[group*GROUP_LANES*SQUARE_W+:GROUP_LANES*SQUARE_W]),
+          .fll_im_sq (fll_im_sq[group*GROUP_LANES*SQUARE_W+:GROUP_LANES*SQUARE_W]),
+          .fll_sum_sq(fll_sum_sq[group*GROUP_LANES*SQUARE_W+:GROUP_LANES*SQUARE_W]),
+          .fll_re_s7 (fll_re_s7[group*GROUP_W+:GROUP_W]),
+          .fll_im_s7 (fll_im_s7[group*GROUP_W+:GROUP_W]),
+          .fll_sum_s7(fll_sum_s7[group*GROUP_W+:GROUP_W])
+      );
     end
-  end
-
-  reg [GROUPS*GROUP_W-1:0] fll_re_s7;
-  reg [GROUPS*GROUP_W-1:0] fll_im_s7;
-  reg [GROUPS*GROUP_W-1:0] fll_sum_s7;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fll_re_s7  <= {(GROUPS * GROUP_W) {1'b0}};
-      fll_im_s7  <= {(GROUPS * GROUP_W) {1'b0}};
-      fll_sum_s7 <= {(GROUPS * GROUP_W) {1'b0}};
-    end else begin
-      fll_re_s7  <= fll_re_part;
-      fll_im_s7  <= fll_im_part;
-      fll_sum_s7 <= fll_sum_part;
-    end
-  end
+  endgenerate
 
   // active copies
   // The copies load as the marker leaves edge 6, a clock early, so that the s7 values sit
@@ -279,9 +259,6 @@ module lcr_fll (
   reg fll_solving;
   reg [TIMER_W-1:0] fll_solve_clock;
   reg [COUNT_W-1:0] fll_count;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_zr;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_zi;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_zm;
 
   // window
   // The restart edge already adds its own slot, as the first of a fresh first window,
@@ -301,49 +278,37 @@ module lcr_fll (
   wire fll_close = fll_accumulate && (fll_count_next >= fll_window_slots);
 
   // window sums
-  reg signed [LCR_FLL_ACC_W-1:0] fll_zr_slot;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_zi_slot;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_zm_slot;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_re_group;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_im_group;
-  reg signed [LCR_FLL_ACC_W-1:0] fll_sum_group;
-
-  always @(*) begin
-    fll_zr_slot = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zr;
-    fll_zi_slot = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zi;
-    fll_zm_slot = fll_fresh ? {LCR_FLL_ACC_W{1'b0}} : fll_zm;
-    for (part = 0; part < GROUPS; part = part + 1) begin
-      fll_re_group  = {{(LCR_FLL_ACC_W - GROUP_W) {1'b0}}, fll_re_s7[part*GROUP_W+:GROUP_W]};
-      fll_im_group  = {{(LCR_FLL_ACC_W - GROUP_W) {1'b0}}, fll_im_s7[part*GROUP_W+:GROUP_W]};
-      fll_sum_group = {{(LCR_FLL_ACC_W - GROUP_W) {1'b0}}, fll_sum_s7[part*GROUP_W+:GROUP_W]};
-      fll_zr_slot   = fll_zr_slot + fll_re_group - fll_im_group;
-      fll_zi_slot   = fll_zi_slot + fll_sum_group - fll_re_group - fll_im_group;
-      fll_zm_slot   = fll_zm_slot + fll_re_group + fll_im_group;
-    end
-  end
-
   // The window sums stay in place while the window is solved, because no slot is added
   // until the solve and the guard after it are over.
+  wire [LCR_FLL_ACC_W-1:0] fll_zr;
+  wire [LCR_FLL_ACC_W-1:0] fll_zi;
+  wire [LCR_FLL_ACC_W-1:0] fll_zm;
+
+  lcr_fll_window #(
+      .LANES(LANES)
+  ) u_window (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fll_idle       (fll_idle),
+      .fll_accumulate (fll_accumulate),
+      .fll_fresh      (fll_fresh),
+      .pll_fll_restart(pll_fll_restart),
+      .fll_re_s7      (fll_re_s7),
+      .fll_im_s7      (fll_im_s7),
+      .fll_sum_s7     (fll_sum_s7),
+      .fll_zr         (fll_zr),
+      .fll_zi         (fll_zi),
+      .fll_zm         (fll_zm)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fll_zr    <= {LCR_FLL_ACC_W{1'b0}};
-      fll_zi    <= {LCR_FLL_ACC_W{1'b0}};
-      fll_zm    <= {LCR_FLL_ACC_W{1'b0}};
       fll_count <= {COUNT_W{1'b0}};
     end else if (fll_idle) begin
-      fll_zr    <= {LCR_FLL_ACC_W{1'b0}};
-      fll_zi    <= {LCR_FLL_ACC_W{1'b0}};
-      fll_zm    <= {LCR_FLL_ACC_W{1'b0}};
       fll_count <= {COUNT_W{1'b0}};
     end else if (fll_accumulate) begin
-      fll_zr    <= fll_zr_slot;
-      fll_zi    <= fll_zi_slot;
-      fll_zm    <= fll_zm_slot;
       fll_count <= fll_close ? {COUNT_W{1'b0}} : fll_count_next;
     end else if (pll_fll_restart) begin
-      fll_zr    <= {LCR_FLL_ACC_W{1'b0}};
-      fll_zi    <= {LCR_FLL_ACC_W{1'b0}};
-      fll_zm    <= {LCR_FLL_ACC_W{1'b0}};
       fll_count <= {COUNT_W{1'b0}};
     end
   end
@@ -390,21 +355,24 @@ module lcr_fll (
     end
   end
 
-  // magnitudes
-  // The solver's shift and the coherence gate both start from |ZR| and |ZI|, taken in
-  // the first solve clock.
-  reg [LCR_FLL_ACC_W-1:0] fll_zr_mag;
-  reg [LCR_FLL_ACC_W-1:0] fll_zi_mag;
+  // coherence gate
+  // The CORDIC takes its shift from the same |ZR| and |ZI| that the gate sums.
+  wire [LCR_FLL_ACC_W-1:0] fll_mag_any;
+  wire fll_coherent;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fll_zr_mag <= {LCR_FLL_ACC_W{1'b0}};
-      fll_zi_mag <= {LCR_FLL_ACC_W{1'b0}};
-    end else if (fll_solving && fll_solve_clock == MAG_CLOCK) begin
-      fll_zr_mag <= fll_zr[LCR_FLL_ACC_W-1] ? -fll_zr : fll_zr;
-      fll_zi_mag <= fll_zi[LCR_FLL_ACC_W-1] ? -fll_zi : fll_zi;
-    end
-  end
+  lcr_fll_gate u_gate (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fll_solving    (fll_solving),
+      .fll_solve_clock(fll_solve_clock),
+      .fll_prep       (fll_prep),
+      .fll_zr         (fll_zr),
+      .fll_zi         (fll_zi),
+      .fll_zm         (fll_zm),
+      .fll_gate       (fll_gate_next_s7),
+      .fll_mag_any    (fll_mag_any),
+      .fll_coherent   (fll_coherent)
+  );
 
   wire [LCR_FLL_ANGLE_W-1:0] fll_angle;
 
@@ -415,24 +383,9 @@ module lcr_fll (
       .fll_solve_clock(fll_solve_clock),
       .fll_zr         (fll_zr),
       .fll_zi         (fll_zi),
-      .fll_mag_any    (fll_zr_mag | fll_zi_mag),
+      .fll_mag_any    (fll_mag_any),
       .fll_angle      (fll_angle)
   );
-
-  // coherence
-  reg [MAG_W-1:0] fll_mag_sum;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fll_mag_sum <= {MAG_W{1'b0}};
-    end else if (fll_solving && fll_solve_clock == SUM_CLOCK) begin
-      fll_mag_sum <= {1'b0, fll_zr_mag} + {1'b0, fll_zi_mag};
-    end
-  end
-
-  // ZM is a sum of squares, so it is read as unsigned.
-  wire [GATE_PROD_W-1:0] fll_gate_level = fll_gate_next_s7 * fll_zm;
-  wire fll_coherent_next = {fll_mag_sum, {GATE_W{1'b0}}} >= {1'b0, fll_gate_level};
 
   // estimate and step
   // The clock before the update prepares the gate, the threshold compare and the step
@@ -446,19 +399,16 @@ module lcr_fll (
   // gives both from a single shift, and the bit enters the f_fll sum as a carry.
   wire signed [STEP_PRE_W-1:0] fll_step_pre = $signed({fll_est, 1'b0}) >>> fll_gain;
 
-  reg fll_coherent;
   reg fll_near;
   reg signed [LCR_FREQ_W-1:0] fll_step_floor;
   reg fll_step_up;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fll_coherent   <= 1'b0;
       fll_near       <= 1'b0;
       fll_step_floor <= {LCR_FREQ_W{1'b0}};
       fll_step_up    <= 1'b0;
     end else if (fll_prep) begin
-      fll_coherent   <= fll_coherent_next;
       fll_near       <= fll_near_next;
       fll_step_floor <= fll_step_pre[STEP_PRE_W-1:1];
       fll_step_up    <= fll_step_pre[0];
