@@ -16,7 +16,7 @@ EQUIV_BUDGET_lcr_ingress := 600
 EQUIV_BUDGET_lcr_agc := 900
 EQUIV_BUDGET_lcr_doppler := 900
 EQUIV_BUDGET_lcr_nco_rot := 1200
-EQUIV_BUDGET_lcr_fll := 900
+EQUIV_BUDGET_lcr_fll := 120
 EQUIV_BUDGET_lcr_pll := 600
 EQUIV_BUDGET_lcr_decide := 600
 EQUIV_BUDGET_lcr_csr := 600
@@ -25,7 +25,8 @@ EQUIV_ROUTE_BUDGET := 600
 # The whole-unit proofs of these three gave no answer, so their sub-modules are
 # synthesized on their own, as module:budget[:parameters]. Each is proved alone, and the
 # unit's top with them as boxes.
-EQUIV_PARTS_lcr_fll := lcr_fll_pair:300 lcr_fll_cordic:600
+EQUIV_PARTS_lcr_fll := lcr_fll_pair:120 lcr_fll_group:120 lcr_fll_window:120:LANES=$(LAYOUT_LANES) \
+  lcr_fll_gate:120 lcr_fll_cordic:120
 EQUIV_PARTS_lcr_pll := lcr_pll_det:300 lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SUM_W=17 \
   lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
 EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
