@@ -30,6 +30,13 @@ EQUIV_PARTS_lcr_fll := lcr_fll_pair:120 lcr_fll_group:120 lcr_fll_window:120:LAN
 EQUIV_PARTS_lcr_pll := lcr_pll_det:300 lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SUM_W=17 \
   lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
 EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
+
+# Parts whose proof against the RTL gave no answer in the equivalence checker can be
+# proved by the open flow instead, by module name in any unit. It takes only modules
+# that instantiate no kept module.
+EQUIV_OPEN_PARTS :=
+EQUIV_OPEN_FLOW := syn/layout/equiv_open.py
+
 part_field = $(word $(2),$(subst :, ,$(1)))
 layout_kept = $(foreach part,$(EQUIV_PARTS_$(1)),$(call part_field,$(part),1))
 layout_part_parameters = $(or $(strip $(foreach part,$(EQUIV_PARTS_$(1)),$(if $(filter $(2),$(call part_field,$(part),1)),$(call part_field,$(part),3)))),-)
@@ -70,9 +77,9 @@ $(LAYOUT_BUILD)/%/flow/done: $(LAYOUT_BUILD)/%/syn/netlist.v $(LAYOUT_CONFIG) $(
 # The routed netlist is proved against the RTL in two steps: the RTL against the
 # synthesized netlist, part by part where modules are kept, and that netlist against the
 # routed one. The parts file lists the proofs of the first step.
-$(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v | $(LAYOUT_BUILD)/%/flow/done
+$(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v $(EQUIV_OPEN_FLOW) | $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)
-	$(call equiv_parts,$*,$(call layout_lanes,$*),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*))
+	$(call equiv_parts,$*,$(call layout_lanes,$*),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*),$(EQUIV_OPEN_PARTS),$(EQUIV_OPEN_FLOW))
 
 $(LAYOUT_BUILD)/%/equiv/route/equiv.rc: $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)/in
