@@ -30,9 +30,14 @@ def parse_args():
     parser.add_argument("--include", default="rtl/include")
     parser.add_argument("--lib")
     parser.add_argument("--slots", help="folder of the locks that limit proofs at once")
+    parser.add_argument("--open", action="append", default=[], metavar="MODULE",
+                        help="a module proved by the open flow in place of eqcheck")
+    parser.add_argument("--open-flow", help="the open flow's script")
     args = parser.parse_args()
     if not args.run and not args.join and not all((args.budget, args.slots, args.unit, args.lanes, args.netlist, args.stages, args.folder, args.lib)):
         parser.error("a unit needs --budget, --slots, --unit, --lanes, --netlist, --stages, --folder and --lib")
+    if args.open and not args.open_flow:
+        parser.error("--open needs --open-flow")
     return args
 
 
@@ -79,6 +84,9 @@ def run_part(args, part, golden_top, design_top, params, boxes, body, budget):
     inputs = folder / "in"
     inputs.mkdir(parents=True)
     (inputs / "net.v").write_text(body)
+    if golden_top in args.open:
+        run_open(args, folder, golden_top, params, boxes, budget)
+        return
     # each part has the stages of its own synthesis, beside the unit's
     stages = Path(args.stages)
     if golden_top != args.unit:
@@ -124,6 +132,35 @@ def run_part(args, part, golden_top, design_top, params, boxes, body, budget):
     run_job(folder, budget, Path(args.slots))
 
 
+# A part named in --open is proved by the open flow (Yosys and yosys-abc's dsec) in place
+# of eqcheck. Its exit codes mean what eqcheck's do, and it writes the same files, with
+# equiv.checker saying which flow gave the result. A run that outlives its budget by
+# more than a minute is stopped and counts as no answer.
+def run_open(args, folder, module, params, boxes, budget):
+    command = ["python3", args.open_flow, "--top", module, "--filelist", args.filelist,
+               "--include", args.include, "--netlist", str(folder / "in" / "net.v"),
+               "--lib", args.lib, "--folder", str(folder / "open"), "--budget", str(budget)]
+    for name, value in params:
+        command += ["--parameter", f"{name}={value}"]
+    for box in boxes:
+        command += ["--box", box]
+    (folder / "equiv.checker").write_text("dsec\n")
+    slot = take_slot(Path(args.slots))
+    start = time.time()
+    try:
+        with open(folder / "equiv.log", "w") as log:
+            try:
+                code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                      timeout=budget + 60).returncode
+            except subprocess.TimeoutExpired:
+                log.write(f"stopped after {budget + 60} s\n")
+                code = 2
+    finally:
+        slot.close()
+    (folder / "equiv.rc").write_text(f"{code}\n")
+    (folder / "equiv.time").write_text(f"{round(time.time() - start)} {budget}\n")
+
+
 # The exit code and the time go to files, for the summary to judge.
 def run_job(folder, budget, slots):
     slot = take_slot(slots)
@@ -134,6 +171,7 @@ def run_job(folder, budget, slots):
                                      stderr=subprocess.STDOUT, cwd=folder)
     finally:
         slot.close()
+    (folder / "equiv.checker").write_text("eqcheck\n")
     (folder / "equiv.rc").write_text(f"{checked.returncode}\n")
     (folder / "equiv.time").write_text(f"{round(time.time() - start)} {budget}\n")
 

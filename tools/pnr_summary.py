@@ -7,6 +7,8 @@ from pathlib import Path
 MAX_CELLS = 40000
 EQUIV_RESULTS = {0: "equivalent", 1: "not equivalent", 2: "no answer", 3: "netlist refused",
                  4: "job refused", 5: "could not run"}
+# eqcheck, or the open flow's dsec for the parts that eqcheck gave no answer on
+CHECKERS = ("eqcheck", "dsec")
 
 
 class ReportError(Exception):
@@ -65,7 +67,10 @@ def equiv_result(folder):
         raise ReportError(f"{folder}: cannot parse equiv.rc or equiv.time")
     read(folder / "equiv.log")
     rc = int(rc_text)
-    return rc, int(time_text[0]), int(time_text[1])
+    checker = read(folder / "equiv.checker").strip()
+    if checker not in CHECKERS:
+        raise ReportError(f"{folder}: unknown checker '{checker}'")
+    return rc, int(time_text[0]), int(time_text[1]), checker
 
 
 def main():
@@ -95,7 +100,8 @@ def main():
             failed.add(unit)
 
     print()
-    print(f"{'unit':<12} {'step':<20} {'part':<16} {'result':<16} {'time':>7} {'budget':>7}")
+    print(f"{'unit':<12} {'step':<20} {'part':<16} {'result':<16} {'time':>7} {'budget':>7} "
+          "checker")
     for unit in units:
         equiv = build / unit / "equiv"
         try:
@@ -110,13 +116,14 @@ def main():
         proofs.append(("synthesis to routed", unit, equiv / "route"))
         for step, part, folder in proofs:
             try:
-                rc, seconds, budget = equiv_result(folder)
+                rc, seconds, budget, checker = equiv_result(folder)
             except ReportError as error:
                 print(f"{unit:<12} {step:<20} {part:<16} FAIL: {error}")
                 failed.add(unit)
                 continue
             result = EQUIV_RESULTS.get(rc, f"exit {rc}")
-            print(f"{unit:<12} {step:<20} {part:<16} {result:<16} {seconds:>5} s {budget:>5} s")
+            print(f"{unit:<12} {step:<20} {part:<16} {result:<16} {seconds:>5} s {budget:>5} s "
+                  f"{checker}")
             if rc != 0 or seconds > budget:
                 failed.add(unit)
 

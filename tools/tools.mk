@@ -69,15 +69,17 @@ layout_run = test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow
     -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc \
     $(abspath $(5))/logs/ihp-sg13g2/$(1)/base/6_report.log > $(5)/flow.log 2>&1
 
-# $(call equiv_parts,top,lanes,netlist,stages_dir,folder,budget_s,parts)
+# $(call equiv_parts,top,lanes,netlist,stages_dir,folder,budget_s,parts,open_parts,open_flow)
 # The RTL against the synthesized netlist, one proof for each module synthesized apart
 # (parts given as module:budget[:NAME=VALUE,..]), guided by the stages of its own run,
 # and one for the top with those modules as boxes. Each
 # proof has its folder with equiv.rc and equiv.time, and the parts file lists them. The
 # kit's only flip-flop with a set is a scan cell, so a register that resets to 1 holds
-# its complement, and the pairing allows that polarity.
+# its complement, and the pairing allows that polarity. Parts named in open_parts are
+# proved by the open flow's script in place of eqcheck.
 equiv_parts = python3 tools/equiv_parts.py --unit $(1) --lanes $(2) --netlist $(3) --stages $(4) \
-  --folder $(5) --budget $(6) --lib $(SLOW_LIB) --slots $(EQUIV_SLOTS) $(addprefix --part ,$(7))
+  --folder $(5) --budget $(6) --lib $(SLOW_LIB) --slots $(EQUIV_SLOTS) $(addprefix --part ,$(7)) \
+  $(addprefix --open ,$(8)) $(if $(9),--open-flow $(9))
 
 # $(call equiv_netlists,top,folder,budget_s)
 # the synthesized netlist in/syn.v against the routed one in/net.v
