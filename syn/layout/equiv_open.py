@@ -29,7 +29,7 @@ def parse_args():
     parser.add_argument("--folder", required=True, help="work folder for the scripts and AIGER files")
     parser.add_argument("--budget", type=int, required=True, help="seconds for the whole run")
     parser.add_argument("--box", action="append", default=[],
-                        help="a kept module that the part instantiates; refused")
+                        help="a kept module that the part instantiates, compared at its pins")
     return parser.parse_args()
 
 
@@ -67,22 +67,69 @@ def common_steps(top, aiger):
     ]
 
 
-def rtl_script(args, folder):
-    words = ["read_slang", "-I", args.include, "--top", args.top]
-    for parameter in args.parameter:
-        words += ["-G", parameter]
-    words += rtl_files(args.filelist)
-    return [" ".join(words)] + common_steps(args.top, folder / "rtl.aig")
+def read_rtl(args):
+    steps = [f"read_verilog -sv -I {args.include} {' '.join(rtl_files(args.filelist))}"]
+    if args.parameter:
+        sets = " ".join("-set " + parameter.replace("=", " ", 1) for parameter in args.parameter)
+        steps.append(f"chparam {sets} {args.top}")
+    return steps + [f"hierarchy -top {args.top}"]
+
+
+# A box is cut out on both sides, so that its outputs become inputs of the part and its
+# inputs outputs, named instance.pin by expose -evert. The netlist names boxes without
+# their parameters, so the RTL's elaborated box is renamed to the plain module name and
+# its ports are written out for the netlist side.
+def cut_boxes(args):
+    return ["flatten", " ".join(["expose -evert"] + [f"{args.top}/t:{box}" for box in args.box])]
+
+
+def rtl_script(args, folder, elaborated):
+    steps = read_rtl(args)
+    for box, module in elaborated.items():
+        steps.append(f"blackbox ={module}")
+        if module != box:
+            steps += [f"rename {module} {box}", f"chtype -map {module} {box}"]
+    if args.box:
+        steps += [f"hierarchy -top {args.top}",
+                  "select " + " ".join(f"={box}" for box in args.box),
+                  f"write_verilog -selected -blackboxes {folder / 'boxes.v'}",
+                  "select -clear"] + cut_boxes(args)
+    return steps + common_steps(args.top, folder / "rtl.aig")
 
 
 def netlist_script(args, folder):
     deletes = " ".join(f"t:{pattern}" for pattern in PHYSICAL_CELLS)
-    return [
-        f"read_liberty -ignore_miss_func -ignore_miss_dir {args.lib}",
+    steps = [f"read_liberty -ignore_miss_func -ignore_miss_dir {args.lib}"]
+    if args.box:
+        steps.append(f"read_verilog {folder / 'boxes.v'}")
+    steps += [
         f"read_verilog {args.netlist}",
         f"select -set physical {deletes}",
         "delete @physical",
-    ] + common_steps(args.top, folder / "net.aig")
+    ]
+    if args.box:
+        steps += [f"hierarchy -top {args.top}"] + cut_boxes(args)
+    return steps + common_steps(args.top, folder / "net.aig")
+
+
+# the module that elaboration made of each box, which must be one
+def elaborated_boxes(args, folder, deadline):
+    script = read_rtl(args) + [f"tee -q -o {folder / 'modules.txt'} ls"]
+    (folder / "modules.ys").write_text("\n".join(script) + "\n")
+    code = run(["yosys", "-q", "-s", str(folder / "modules.ys")], folder / "modules.out", deadline)
+    if code != 0:
+        return None, COULD_NOT_RUN, f"yosys could not elaborate {args.top}, exit {code}"
+    modules = [line.strip() for line in (folder / "modules.txt").read_text().splitlines()
+               if line.startswith("  ")]
+    found = {}
+    for box in args.box:
+        names = [module for module in modules
+                 if module == box or module.startswith(f"$paramod\\{box}\\")
+                 or (module.startswith("$paramod$") and module.endswith(f"\\{box}"))]
+        if len(names) != 1:
+            return None, REFUSED, f"box {box} is elaborated as {len(names)} modules, and one is needed"
+        found[box] = names[0]
+    return found, None, None
 
 
 def run(command, log, deadline, folder=None):
@@ -98,14 +145,16 @@ def main():
     args = parse_args()
     folder = Path(args.folder)
     folder.mkdir(parents=True, exist_ok=True)
-    if args.box:
-        print(f"{args.top} instantiates kept modules ({' '.join(args.box)}), "
-              "which the open flow cannot cut; only modules without them are taken")
-        return REFUSED
     deadline = time.time() + args.budget
 
     try:
-        for side, script in (("rtl", rtl_script(args, folder)),
+        elaborated = {}
+        if args.box:
+            elaborated, code, problem = elaborated_boxes(args, folder, deadline)
+            if problem:
+                print(problem)
+                return code
+        for side, script in (("rtl", rtl_script(args, folder, elaborated)),
                              ("net", netlist_script(args, folder))):
             (folder / f"{side}.ys").write_text("\n".join(script) + "\n")
             code = run(["yosys", "-q", "-l", str(folder / f"{side}.yosys.log"),

@@ -32,8 +32,7 @@ EQUIV_PARTS_lcr_pll := lcr_pll_det:300 lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SU
 EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
 
 # Parts whose proof against the RTL gave no answer in the equivalence checker can be
-# proved by the open flow instead, by module name in any unit. It takes only modules
-# that instantiate no kept module.
+# proved by the open flow instead, by module name in any unit.
 EQUIV_OPEN_PARTS :=
 EQUIV_OPEN_FLOW := syn/layout/equiv_open.py
 
