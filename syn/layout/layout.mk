@@ -16,7 +16,7 @@ EQUIV_BUDGET_lcr_ingress := 600
 EQUIV_BUDGET_lcr_agc := 900
 EQUIV_BUDGET_lcr_doppler := 900
 EQUIV_BUDGET_lcr_nco_rot := 1200
-EQUIV_BUDGET_lcr_fll := 900
+EQUIV_BUDGET_lcr_fll := 120
 EQUIV_BUDGET_lcr_pll := 600
 EQUIV_BUDGET_lcr_decide := 600
 EQUIV_BUDGET_lcr_csr := 600
@@ -25,10 +25,17 @@ EQUIV_ROUTE_BUDGET := 600
 # The whole-unit proofs of these three gave no answer, so their sub-modules are
 # synthesized on their own, as module:budget[:parameters]. Each is proved alone, and the
 # unit's top with them as boxes.
-EQUIV_PARTS_lcr_fll := lcr_fll_pair:300 lcr_fll_cordic:600
+EQUIV_PARTS_lcr_fll := lcr_fll_pair:120 lcr_fll_group:120 lcr_fll_window:120:LANES=$(LAYOUT_LANES) \
+  lcr_fll_gate:120 lcr_fll_cordic:120
 EQUIV_PARTS_lcr_pll := lcr_pll_det:300 lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SUM_W=17 \
   lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
 EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
+
+# Parts whose proof against the RTL gave no answer in the equivalence checker can be
+# proved by the open flow instead, by module name in any unit.
+EQUIV_OPEN_PARTS :=
+EQUIV_OPEN_FLOW := syn/layout/equiv_open.py
+
 part_field = $(word $(2),$(subst :, ,$(1)))
 layout_kept = $(foreach part,$(EQUIV_PARTS_$(1)),$(call part_field,$(part),1))
 layout_part_parameters = $(or $(strip $(foreach part,$(EQUIV_PARTS_$(1)),$(if $(filter $(2),$(call part_field,$(part),1)),$(call part_field,$(part),3)))),-)
@@ -69,9 +76,9 @@ $(LAYOUT_BUILD)/%/flow/done: $(LAYOUT_BUILD)/%/syn/netlist.v $(LAYOUT_CONFIG) $(
 # The routed netlist is proved against the RTL in two steps: the RTL against the
 # synthesized netlist, part by part where modules are kept, and that netlist against the
 # routed one. The parts file lists the proofs of the first step.
-$(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v | $(LAYOUT_BUILD)/%/flow/done
+$(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v $(EQUIV_OPEN_FLOW) | $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)
-	$(call equiv_parts,$*,$(call layout_lanes,$*),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*))
+	$(call equiv_parts,$*,$(call layout_lanes,$*),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*),$(EQUIV_OPEN_PARTS),$(EQUIV_OPEN_FLOW))
 
 $(LAYOUT_BUILD)/%/equiv/route/equiv.rc: $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)/in
