@@ -17,8 +17,11 @@ rtl/lcr_fll_cordic.v
 rtl/lcr_fll.v
 rtl/lcr_pll_det.v
 rtl/lcr_pll_comp.v
+rtl/lcr_pll_branch.v
 rtl/lcr_pll_loop.v
 rtl/lcr_pll_seq.v
+rtl/lcr_pll_error.v
+rtl/lcr_pll_filter.v
 rtl/lcr_pll.v
 rtl/lcr_lockdet.v
 rtl/lcr_obuf.v

@@ -1,7 +1,8 @@
 // Carrier PLL. Every lane forms its phase error and sensitivity at edge 6, the loop sums
 // them and scales the sensitivity by the gains at edge 7, and at edge 8 the delay-compensated PI filter
 // writes the phase step and the integrator while the acquisition sequencer steps. The
-// sequencer also takes the FLL's hand-off and parks the loop in holdover during fades.
+// detectors and lane sums sit in lcr_pll_error and the rest in lcr_pll_filter, so that
+// each half can be laid out as a run of its own.
 
 module lcr_pll (
     clk,
@@ -68,6 +69,7 @@ module lcr_pll (
   localparam integer UNLOCK_W = 16;
   localparam integer GRACE_W = 16;
   localparam integer SENS_SUM_W = LCR_SENS_W + $clog2(LANES);
+  localparam integer SUM_W = LCR_EPS_W + $clog2(LANES);
 
   input clk;
   input rst_n;
@@ -121,90 +123,39 @@ module lcr_pll (
   output pll_agc_restart;
   output pll_fll_restart;
 
-  // slot sideband
-  reg pll_valid_s6;
-  reg pll_gap_s6;
-  reg pll_commit_s6;
-  reg pll_valid_s7;
-  reg pll_gap_s7;
-  reg pll_commit_s7;
+  // error half
+  wire signed [SUM_W-1:0] pll_err_sum_s7;
+  wire signed [SUM_W-1:0] pll_sens_total;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pll_valid_s6  <= 1'b0;
-      pll_gap_s6    <= 1'b0;
-      pll_commit_s6 <= 1'b0;
-      pll_valid_s7  <= 1'b0;
-      pll_gap_s7    <= 1'b0;
-      pll_commit_s7 <= 1'b0;
-    end else begin
-      pll_valid_s6  <= rot_valid_s5;
-      pll_gap_s6    <= rot_gap_s5;
-      pll_commit_s6 <= rot_commit_s5;
-      pll_valid_s7  <= pll_valid_s6;
-      pll_gap_s7    <= pll_gap_s6;
-      pll_commit_s7 <= pll_commit_s6;
-    end
-  end
-
-  // detector select
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire pll_det_linear_active;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire pll_det_linear_used;
-
-  lcr_commit_reg #(
-      .WIDTH      (1),
-      .RESET_VALUE(LCR_RST_LOOP_CFG[LCR_LOOP_DET_LINEAR])
-  ) u_det_commit (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .commit(rot_commit_s5),
-      .shadow(csr_det_linear),
-      .active(pll_det_linear_active),
-      .used  (pll_det_linear_used)
+  lcr_pll_error #(
+      .LANES(LANES)
+  ) u_error (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rot_commit_s5  (rot_commit_s5),
+      .rot_data_s5    (rot_data_s5),
+      .csr_det_linear (csr_det_linear),
+      .pll_sens_s6    (pll_sens_s6),
+      .pll_power_s6   (pll_power_s6),
+      .pll_cross_s6   (pll_cross_s6),
+      .pll_err_sum_s7 (pll_err_sum_s7),
+      .pll_sens_total (pll_sens_total),
+      .pll_sens_sum_s7(pll_sens_sum_s7)
   );
 
-  // lane detectors
-  wire [LANES*LCR_EPS_W-1:0] pll_eps_s6;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      lcr_pll_det u_det (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .pll_det_linear(pll_det_linear_used),
-          .rot_lane_s5   (rot_data_s5[lane*LCR_LANE_SMP_W+:LCR_LANE_SMP_W]),
-          .pll_eps_s6    (pll_eps_s6[lane*LCR_EPS_W+:LCR_EPS_W]),
-          .pll_sens_s6   (pll_sens_s6[lane*LCR_SENS_W+:LCR_SENS_W]),
-          .pll_power_s6  (pll_power_s6[lane*LCR_POWER_W+:LCR_POWER_W]),
-          .pll_cross_s6  (pll_cross_s6[lane*LCR_CROSS_W+:LCR_CROSS_W])
-      );
-    end
-  endgenerate
-
-  // loop filter
-  wire pll_loop_run;
-  wire pll_nu_clear;
-  wire pll_trk_next;
-
-  lcr_pll_loop #(
+  // loop half
+  lcr_pll_filter #(
       .LANES(LANES)
-  ) u_loop (
+  ) u_filter (
       .clk             (clk),
       .rst_n           (rst_n),
-      .pll_eps_s6      (pll_eps_s6),
-      .pll_sens_s6     (pll_sens_s6),
-      .pll_commit_s6   (pll_commit_s6),
-      .pll_loop_run    (pll_loop_run),
-      .pll_nu_clear    (pll_nu_clear),
-      .pll_trk_next    (pll_trk_next),
-      .pll_handoff_ack (pll_handoff_ack),
-      .fll_f_fll       (fll_f_fll),
-      .fll_handoff_step(fll_handoff_step),
-      .csr_freq_clamp  (csr_freq_clamp),
-      .csr_comp_m      (csr_comp_m),
+      .rot_valid_s5    (rot_valid_s5),
+      .rot_gap_s5      (rot_gap_s5),
+      .rot_commit_s5   (rot_commit_s5),
+      .pll_err_sum_s7  (pll_err_sum_s7),
+      .pll_sens_total  (pll_sens_total),
+      .csr_fll_disable (csr_fll_disable),
+      .csr_gear        (csr_gear),
       .csr_kp_acq_mant (csr_kp_acq_mant),
       .csr_kp_acq_exp  (csr_kp_acq_exp),
       .csr_ki_acq_mant (csr_ki_acq_mant),
@@ -213,44 +164,32 @@ module lcr_pll (
       .csr_kp_trk_exp  (csr_kp_trk_exp),
       .csr_ki_trk_mant (csr_ki_trk_mant),
       .csr_ki_trk_exp  (csr_ki_trk_exp),
+      .csr_comp_m      (csr_comp_m),
+      .csr_gear_dwell  (csr_gear_dwell),
+      .csr_acq_timeout (csr_acq_timeout),
+      .csr_unlock_n    (csr_unlock_n),
+      .csr_enable      (csr_enable),
+      .csr_reacquire   (csr_reacquire),
+      .ing_running     (ing_running),
+      .agc_settled     (agc_settled),
+      .dec_locked      (dec_locked),
+      .agc_fade        (agc_fade),
+      .fll_f_fll       (fll_f_fll),
+      .fll_handoff_req (fll_handoff_req),
+      .fll_handoff_step(fll_handoff_step),
+      .csr_freq_clamp  (csr_freq_clamp),
+      .csr_hold_limit  (csr_hold_limit),
+      .csr_grace       (csr_grace),
       .pll_delta       (pll_delta),
       .pll_nu          (pll_nu),
-      .pll_sens_sum_s7 (pll_sens_sum_s7)
-  );
-
-  // sequencer
-  lcr_pll_seq u_seq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pll_valid_s7   (pll_valid_s7),
-      .pll_gap_s7     (pll_gap_s7),
-      .pll_commit_s6  (pll_commit_s6),
-      .pll_commit_s7  (pll_commit_s7),
-      .csr_fll_disable(csr_fll_disable),
-      .csr_gear       (csr_gear),
-      .csr_gear_dwell (csr_gear_dwell),
-      .csr_acq_timeout(csr_acq_timeout),
-      .csr_unlock_n   (csr_unlock_n),
-      .csr_hold_limit (csr_hold_limit),
-      .csr_grace      (csr_grace),
-      .csr_enable     (csr_enable),
-      .csr_reacquire  (csr_reacquire),
-      .ing_running    (ing_running),
-      .agc_settled    (agc_settled),
-      .agc_fade       (agc_fade),
-      .dec_locked     (dec_locked),
-      .fll_handoff_req(fll_handoff_req),
-      .pll_loop_run   (pll_loop_run),
-      .pll_nu_clear   (pll_nu_clear),
-      .pll_trk_next   (pll_trk_next),
-      .pll_state      (pll_state),
-      .pll_gear_trk   (pll_gear_trk),
-      .pll_lock_clear (pll_lock_clear),
-      .pll_handoff_ack(pll_handoff_ack),
-      .pll_hold       (pll_hold),
-      .pll_stale      (pll_stale),
-      .pll_agc_restart(pll_agc_restart),
-      .pll_fll_restart(pll_fll_restart)
+      .pll_state       (pll_state),
+      .pll_gear_trk    (pll_gear_trk),
+      .pll_lock_clear  (pll_lock_clear),
+      .pll_handoff_ack (pll_handoff_ack),
+      .pll_hold        (pll_hold),
+      .pll_stale       (pll_stale),
+      .pll_agc_restart (pll_agc_restart),
+      .pll_fll_restart (pll_fll_restart)
   );
 
 endmodule

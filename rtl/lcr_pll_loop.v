@@ -1,14 +1,14 @@
-// Block sums and PI filter of the carrier loop. Edge 7 adds up the lane errors and
-// sensitivities, picks the gains of the gear that the next filter step will use and forms
-// the scaled sensitivities in lcr_pll_comp. Edge 8 writes delta and nu from two filter sums
-// with the compensation folded in, holding f_fll + nu within FREQ_CLAMP, and a hand-off
-// from the FLL moves f_fll into nu.
+// PI filter of the carrier loop. Edge 7 takes the block error and sensitivity sums, picks
+// the gains of the gear that the next filter step will use and forms the scaled
+// sensitivities in lcr_pll_comp. Edge 8 writes delta and nu from the two filter sums of
+// lcr_pll_branch with the compensation folded in, holding f_fll + nu within FREQ_CLAMP, and
+// a hand-off from the FLL moves f_fll into nu.
 
 module lcr_pll_loop (
     clk,
     rst_n,
-    pll_eps_s6,
-    pll_sens_s6,
+    pll_err_sum_s7,
+    pll_sens_total,
     pll_commit_s6,
     pll_loop_run,
     pll_nu_clear,
@@ -27,8 +27,7 @@ module lcr_pll_loop (
     csr_ki_trk_mant,
     csr_ki_trk_exp,
     pll_delta,
-    pll_nu,
-    pll_sens_sum_s7
+    pll_nu
 );
 
   parameter LANES = 32;
@@ -42,7 +41,6 @@ module lcr_pll_loop (
   localparam integer SUM_W = LCR_EPS_W + $clog2(LANES);
   localparam integer GAIN_FIELDS_W = 4 * (LCR_KMANT_W + LCR_KEXP_W);
   localparam integer KCOMP_FIELDS_W = 4 * LCR_KCOMP_W;
-  localparam integer PROP_ERR_W = LCR_TP_W - LCR_COMP_SHIFT;
   localparam integer PART_DIGITS = LCR_DSUM_W / 2;
   localparam integer DQ_DIGITS = LCR_DQ_W / 2;
   localparam integer DV_TOP = LCR_FILT_RND + LCR_DV_W;
@@ -76,15 +74,13 @@ module lcr_pll_loop (
     KCOMP_P_ACQ_RST, KCOMP_I_ACQ_RST, KCOMP_P_TRK_RST, KCOMP_I_TRK_RST
   };
 
-  localparam [LCR_TP_W-1:0] ROUND_ONE = 1;
-  localparam [LCR_KEXP_W-1:0] ROUND_EXP = LCR_FILT_RND[LCR_KEXP_W-1:0];
   localparam signed [LCR_DV_W-1:0] DV_MAX = {1'b0, {(LCR_DV_W - 1) {1'b1}}};
   localparam signed [LCR_DV_W-1:0] DV_MIN = {1'b1, {(LCR_DV_W - 1) {1'b0}}};
 
   input clk;
   input rst_n;
-  input [LANES*LCR_EPS_W-1:0] pll_eps_s6;
-  input [LANES*LCR_SENS_W-1:0] pll_sens_s6;
+  input signed [SUM_W-1:0] pll_err_sum_s7;
+  input signed [SUM_W-1:0] pll_sens_total;
   input pll_commit_s6;
   input pll_loop_run;
   input pll_nu_clear;
@@ -104,9 +100,6 @@ module lcr_pll_loop (
   input [LCR_KEXP_W-1:0] csr_ki_trk_exp;
   output reg [LCR_PHASE_W-1:0] pll_delta;
   output reg [LCR_NU_W-1:0] pll_nu;
-  output reg [SUM_W-1:0] pll_sens_sum_s7;
-
-  integer lane;
 
   // prepared gain products
   // They follow the shadow registers one clock behind. The shadows do not change from the
@@ -214,25 +207,6 @@ module lcr_pll_loop (
   assign {pll_kcomp_p_acq_used, pll_kcomp_i_acq_used, pll_kcomp_p_trk_used, pll_kcomp_i_trk_used} =
       pll_kcomp_used;
 
-  // block sums
-  reg signed [SUM_W-1:0] pll_err_total;
-  reg signed [SUM_W-1:0] pll_sens_total;
-
-  always @(*) begin
-    pll_err_total  = {SUM_W{1'b0}};
-    pll_sens_total = {SUM_W{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      pll_err_total = pll_err_total + {
-        {(SUM_W - LCR_EPS_W) {pll_eps_s6[lane*LCR_EPS_W+LCR_EPS_W-1]}},
-        pll_eps_s6[lane*LCR_EPS_W+:LCR_EPS_W]
-      };
-      pll_sens_total = pll_sens_total + {
-        {(SUM_W - LCR_SENS_W) {pll_sens_s6[lane*LCR_SENS_W+LCR_SENS_W-1]}},
-        pll_sens_s6[lane*LCR_SENS_W+:LCR_SENS_W]
-      };
-    end
-  end
-
   // gear of the next step
   wire [LCR_KMANT_W-1:0] pll_kp_mant_pick = pll_trk_next ? pll_kp_trk_mant_used : pll_kp_acq_mant_used;
   wire [LCR_KEXP_W-1:0] pll_kp_exp_pick = pll_trk_next ? pll_kp_trk_exp_used : pll_kp_acq_exp_used;
@@ -244,7 +218,6 @@ module lcr_pll_loop (
       pll_trk_next ? pll_kcomp_i_trk_used : pll_kcomp_i_acq_used;
 
   // edge 7 registers
-  reg signed [SUM_W-1:0] pll_err_sum_s7;
   reg [LCR_KMANT_W-1:0] pll_kp_mant_s7;
   reg [LCR_KEXP_W-1:0] pll_kp_exp_s7;
   reg [LCR_KMANT_W-1:0] pll_ki_mant_s7;
@@ -252,13 +225,11 @@ module lcr_pll_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pll_err_sum_s7 <= {SUM_W{1'b0}};
       pll_kp_mant_s7 <= KP_ACQ_MANT_RST;
       pll_kp_exp_s7  <= KP_ACQ_EXP_RST;
       pll_ki_mant_s7 <= KI_ACQ_MANT_RST;
       pll_ki_exp_s7  <= KI_ACQ_EXP_RST;
     end else begin
-      pll_err_sum_s7 <= pll_err_total;
       pll_kp_mant_s7 <= pll_kp_mant_pick;
       pll_kp_exp_s7  <= pll_kp_exp_pick;
       pll_ki_mant_s7 <= pll_ki_mant_pick;
@@ -322,71 +293,40 @@ module lcr_pll_loop (
   // TP and TI are each one sum of the gain product, the rounding and the rows of HP or HI
   // times -part and -dq, and the exponent shift follows. Only the rows of the newest step
   // lie between the delta register and the sums.
-  wire signed [PROP_ERR_W-1:0] pll_prop_err = $signed({1'b0, pll_kp_mant_s7}) * pll_err_sum_s7;
-  wire signed [PROP_ERR_W-1:0] pll_int_err = $signed({1'b0, pll_ki_mant_s7}) * pll_err_sum_s7;
+  wire signed [LCR_TP_W-1:0] pll_prop_sum;
+  wire signed [LCR_TP_W-1:0] pll_int_sum;
 
-  // Below an exponent of 29 the rounding bit goes in at 28 - e, ahead of the shift.
-  wire [LCR_KEXP_W-1:0] pll_prop_round_at = ROUND_EXP - 1'b1 - pll_kp_exp_s7;
-  wire [LCR_KEXP_W-1:0] pll_int_round_at = ROUND_EXP - 1'b1 - pll_ki_exp_s7;
-  wire [LCR_TP_W-1:0] pll_prop_round =
-      (pll_kp_exp_s7 < ROUND_EXP) ? ROUND_ONE << pll_prop_round_at : {LCR_TP_W{1'b0}};
-  wire [LCR_TP_W-1:0] pll_int_round =
-      (pll_ki_exp_s7 < ROUND_EXP) ? ROUND_ONE << pll_int_round_at : {LCR_TP_W{1'b0}};
+  lcr_pll_branch #(
+      .SUM_W(SUM_W)
+  ) u_prop (
+      .pll_mant_s7     (pll_kp_mant_s7),
+      .pll_exp_s7      (pll_kp_exp_s7),
+      .pll_err_sum_s7  (pll_err_sum_s7),
+      .pll_scale_s7    (pll_prop_scale_s7),
+      .pll_part_one_s7 (pll_part_one_s7),
+      .pll_part_two_s7 (pll_part_two_s7),
+      .pll_part_flip_s7(pll_part_flip_s7),
+      .pll_dq_one      (pll_dq_one),
+      .pll_dq_two      (pll_dq_two),
+      .pll_dq_flip     (pll_dq_flip),
+      .pll_branch_sum  (pll_prop_sum)
+  );
 
-  wire signed [LCR_TP_W-1:0] pll_prop_once = {
-    {(LCR_TP_W - LCR_HS_W) {pll_prop_scale_s7[LCR_HS_W-1]}}, pll_prop_scale_s7
-  };
-  wire signed [LCR_TP_W-1:0] pll_int_once = {
-    {(LCR_TP_W - LCR_HS_W) {pll_int_scale_s7[LCR_HS_W-1]}}, pll_int_scale_s7
-  };
-  wire signed [LCR_TP_W-1:0] pll_prop_twice = pll_prop_once <<< 1;
-  wire signed [LCR_TP_W-1:0] pll_int_twice = pll_int_once <<< 1;
-
-  reg signed [LCR_TP_W-1:0] pll_part_flips;
-  reg signed [LCR_TP_W-1:0] pll_dq_flips;
-  reg signed [LCR_TP_W-1:0] pll_prop_row;
-  reg signed [LCR_TP_W-1:0] pll_int_row;
-  reg signed [LCR_TP_W-1:0] pll_prop_sum;
-  reg signed [LCR_TP_W-1:0] pll_int_sum;
-  integer digit;
-
-  always @(*) begin
-    pll_part_flips = {LCR_TP_W{1'b0}};
-    pll_dq_flips   = {LCR_TP_W{1'b0}};
-    for (digit = 0; digit < PART_DIGITS; digit = digit + 1) begin
-      pll_part_flips[2*digit] = pll_part_flip_s7[digit];
-    end
-    for (digit = 0; digit < DQ_DIGITS; digit = digit + 1) begin
-      pll_dq_flips[2*digit] = pll_dq_flip[digit];
-    end
-
-    pll_prop_sum = $signed({pll_prop_err, {LCR_COMP_SHIFT{1'b0}}}) + $signed(pll_prop_round) +
-        pll_part_flips + pll_dq_flips;
-    pll_int_sum = $signed({pll_int_err, {LCR_COMP_SHIFT{1'b0}}}) + $signed(pll_int_round) +
-        pll_part_flips + pll_dq_flips;
-
-    for (digit = 0; digit < PART_DIGITS; digit = digit + 1) begin
-      pll_prop_row = pll_part_one_s7[digit] ? pll_prop_once :
-          pll_part_two_s7[digit] ? pll_prop_twice : {LCR_TP_W{1'b0}};
-      pll_int_row = pll_part_one_s7[digit] ? pll_int_once :
-          pll_part_two_s7[digit] ? pll_int_twice : {LCR_TP_W{1'b0}};
-      pll_prop_row = pll_prop_row ^ $signed({LCR_TP_W{pll_part_flip_s7[digit]}});
-      pll_int_row = pll_int_row ^ $signed({LCR_TP_W{pll_part_flip_s7[digit]}});
-      pll_prop_sum = pll_prop_sum + (pll_prop_row <<< (2 * digit));
-      pll_int_sum = pll_int_sum + (pll_int_row <<< (2 * digit));
-    end
-
-    for (digit = 0; digit < DQ_DIGITS; digit = digit + 1) begin
-      pll_prop_row = pll_dq_one[digit] ? pll_prop_once :
-          pll_dq_two[digit] ? pll_prop_twice : {LCR_TP_W{1'b0}};
-      pll_int_row = pll_dq_one[digit] ? pll_int_once :
-          pll_dq_two[digit] ? pll_int_twice : {LCR_TP_W{1'b0}};
-      pll_prop_row = pll_prop_row ^ $signed({LCR_TP_W{pll_dq_flip[digit]}});
-      pll_int_row = pll_int_row ^ $signed({LCR_TP_W{pll_dq_flip[digit]}});
-      pll_prop_sum = pll_prop_sum + (pll_prop_row <<< (2 * digit));
-      pll_int_sum = pll_int_sum + (pll_int_row <<< (2 * digit));
-    end
-  end
+  lcr_pll_branch #(
+      .SUM_W(SUM_W)
+  ) u_int (
+      .pll_mant_s7     (pll_ki_mant_s7),
+      .pll_exp_s7      (pll_ki_exp_s7),
+      .pll_err_sum_s7  (pll_err_sum_s7),
+      .pll_scale_s7    (pll_int_scale_s7),
+      .pll_part_one_s7 (pll_part_one_s7),
+      .pll_part_two_s7 (pll_part_two_s7),
+      .pll_part_flip_s7(pll_part_flip_s7),
+      .pll_dq_one      (pll_dq_one),
+      .pll_dq_two      (pll_dq_two),
+      .pll_dq_flip     (pll_dq_flip),
+      .pll_branch_sum  (pll_int_sum)
+  );
 
   // exponent shift
   // TP 2^KP_E is kept modulo 2^61, because delta takes bits 29 to 60 of it.
@@ -487,15 +427,6 @@ module lcr_pll_loop (
       end else if (pll_loop_run) begin
         pll_nu <= pll_nu_step;
       end
-    end
-  end
-
-  // block sensitivity for the lock detector
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pll_sens_sum_s7 <= {SUM_W{1'b0}};
-    end else begin
-      pll_sens_sum_s7 <= pll_sens_total;
     end
   end
 
