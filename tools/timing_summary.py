@@ -27,15 +27,15 @@ LIB_STATE = re.compile(r"\s*(ff|latch)\s*\(")
 UNITS = {"u_ingress": "lcr_ingress", "u_agc": "lcr_agc", "u_doppler": "lcr_doppler",
          "u_nco_rot": "lcr_nco_rot", "u_fll": "lcr_fll", "u_pll": "lcr_pll",
          "u_decide": "lcr_decide", "u_csr": "lcr_csr"}
-PLL_PARTS = [("lcr_pll_det", re.compile(r"u_pll[./]g_lane\[\d+\]\.u_det[./]")),
-             ("lcr_pll_loop", re.compile(r"u_pll[./]u_loop[./]"))]
+PLL_PARTS = [("lcr_pll_det", re.compile(r"u_pll[./]u_error[./]g_lane\[\d+\]\.u_det[./]")),
+             ("lcr_pll_loop", re.compile(r"u_pll[./]u_filter[./]u_loop[./]"))]
 GLUE = "top glue"
 
 SEP = r"[./]"
-LOOP_START = re.compile(rf"u_pll{SEP}u_loop{SEP}pll_(delta|dq_one|dq_two|dq_flip)\[")
-LOOP_END = re.compile(rf"u_pll{SEP}u_loop{SEP}pll_(delta|dv|nu)\[")
+LOOP_START = re.compile(rf"u_pll{SEP}u_filter{SEP}u_loop{SEP}pll_(delta|dq_one|dq_two|dq_flip)\[")
+LOOP_END = re.compile(rf"u_pll{SEP}u_filter{SEP}u_loop{SEP}pll_(delta|dv|nu)\[")
 DET_START = re.compile(rf"u_nco_rot{SEP}g_lane\[\d+\]\.rotator{SEP}rot_data_s5\[")
-DET_END = re.compile(rf"u_pll{SEP}g_lane\[\d+\]\.u_det{SEP}pll_eps_s6\[")
+DET_END = re.compile(rf"u_pll{SEP}u_error{SEP}g_lane\[\d+\]\.u_det{SEP}pll_eps_s6\[")
 
 
 class ReportError(Exception):
