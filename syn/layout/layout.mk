@@ -30,7 +30,7 @@ EQUIV_ROUTE_BUDGET := 600
 EQUIV_PARTS_lcr_fll := lcr_fll_pair:300 lcr_fll_cordic:600
 EQUIV_PARTS_lcr_pll_error := lcr_pll_det:300
 EQUIV_PARTS_lcr_pll_filter := lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SUM_W=17 \
-  lcr_pll_branch:600:SUM_W=17 lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
+  lcr_pll_rows:600 lcr_pll_branch:600:SUM_W=17 lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
 EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
 part_field = $(word $(2),$(subst :, ,$(1)))
 layout_kept = $(foreach part,$(EQUIV_PARTS_$(1)),$(call part_field,$(part),1))
