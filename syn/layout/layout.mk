@@ -18,19 +18,19 @@ EQUIV_BUDGET_lcr_doppler := 900
 EQUIV_BUDGET_lcr_nco_rot := 1200
 EQUIV_BUDGET_lcr_fll := 900
 EQUIV_BUDGET_lcr_pll := 600
-EQUIV_BUDGET_lcr_pll_error := 600
-EQUIV_BUDGET_lcr_pll_filter := 600
+EQUIV_BUDGET_lcr_pll_error := 300
+EQUIV_BUDGET_lcr_pll_filter := 300
 EQUIV_BUDGET_lcr_decide := 600
 EQUIV_BUDGET_lcr_csr := 600
 EQUIV_ROUTE_BUDGET := 600
 
-# The whole-unit proofs of these three gave no answer, so their sub-modules are
-# synthesized on their own, as module:budget[:parameters]. Each is proved alone, and the
-# unit's top with them as boxes.
+# The whole-unit proofs of lcr_fll, lcr_pll and lcr_decide gave no answer, so their
+# sub-modules are synthesized on their own, as module:budget[:parameters]. Each is proved
+# alone, and the top with them as boxes. lcr_pll is listed by its two layout parts.
 EQUIV_PARTS_lcr_fll := lcr_fll_pair:300 lcr_fll_cordic:600
 EQUIV_PARTS_lcr_pll_error := lcr_pll_det:300
-EQUIV_PARTS_lcr_pll_filter := lcr_pll_comp:600:LANES=$(LAYOUT_LANES),SUM_W=17 \
-  lcr_pll_rows:600 lcr_pll_branch:600:SUM_W=17 lcr_pll_loop:900:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
+EQUIV_PARTS_lcr_pll_filter := lcr_pll_comp:300:LANES=$(LAYOUT_LANES),SUM_W=17 \
+  lcr_pll_rows:300 lcr_pll_branch:300:SUM_W=17 lcr_pll_loop:300:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
 EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
 part_field = $(word $(2),$(subst :, ,$(1)))
 layout_kept = $(foreach part,$(EQUIV_PARTS_$(1)),$(call part_field,$(part),1))
