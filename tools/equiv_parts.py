@@ -11,6 +11,7 @@ from pathlib import Path
 MODULE = re.compile(r"^module\s+(\S+?)\s*\(.*?^endmodule\b", re.MULTILINE | re.DOTALL)
 INSTANCE = re.compile(r"^\s*(\S+)\s+(?:#\s*\(.*?\)\s*)?\\?\S+\s*\(", re.MULTILINE | re.DOTALL)
 SLOTS = 2
+CLOCK_PORT = re.compile(r"^\s*input\s+clk\s*;", re.MULTILINE)
 
 
 def parse_args():
@@ -121,7 +122,11 @@ def run_part(args, part, golden_top, design_top, params, boxes, body, budget):
         "polarity: either",
         "controls: plain",
         "golden_x: free",
-        "clock: ['clk']",
+    ]
+    # a combinational part has no clock, and eqcheck refuses a clock it cannot find
+    if CLOCK_PORT.search(body):
+        job.append("clock: ['clk']")
+    job += [
         f"budget_wall_s: {budget}",
         "threads: 2",
         "report_json: equiv.json",
