@@ -18,11 +18,13 @@ UNIT_FILES = {
     "ingress": ["rtl/lcr_ingress.v"],
     "agc": ["rtl/lcr_agc.v"],
     "nco_rot": ["rtl/lcr_nco_rot.v", "rtl/lcr_lane_phase.v", "rtl/lcr_rotator.v"],
-    "pll": ["rtl/lcr_pll.v", "rtl/lcr_pll_det.v", "rtl/lcr_pll_comp.v", "rtl/lcr_pll_loop.v",
-            "rtl/lcr_pll_seq.v"],
+    "pll": ["rtl/lcr_pll.v", "rtl/lcr_pll_error.v", "rtl/lcr_pll_det.v", "rtl/lcr_pll_filter.v",
+            "rtl/lcr_pll_comp.v", "rtl/lcr_pll_loop.v", "rtl/lcr_pll_branch.v",
+            "rtl/lcr_pll_rows.v", "rtl/lcr_pll_seq.v"],
     "decide": ["rtl/lcr_decide.v", "rtl/lcr_lockdet.v", "rtl/lcr_obuf.v"],
     "csr": ["rtl/lcr_csr.v"],
-    "fll": ["rtl/lcr_fll.v", "rtl/lcr_fll_pair.v", "rtl/lcr_fll_cordic.v"],
+    "fll": ["rtl/lcr_fll.v", "rtl/lcr_fll_pair.v", "rtl/lcr_fll_group.v", "rtl/lcr_fll_window.v",
+            "rtl/lcr_fll_gate.v", "rtl/lcr_fll_cordic.v"],
     "doppler": ["rtl/lcr_doppler.v"],
 }
 
