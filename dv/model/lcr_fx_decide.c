@@ -94,6 +94,7 @@ static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
     int slip_sh = (int)lcr_fx_field(cfg, 4, 4);
     int64_t lock_on = lcr_fx_field(cfg, 8, 8);
     int64_t lock_off = lcr_fx_field(cfg, 16, 8);
+    int crossing, crossing_neg, far_side;
 
     dec->lock_gained = 0;
     dec->lock_lost = 0;
@@ -103,6 +104,7 @@ static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
     if (fx->cur.pll.lock_clear) {
         dec->la = dec->lb = dec->sr = dec->si = 0;
         dec->locked = 0;
+        dec->slip_arm = 0;
         return;
     }
     if (!cur->s7.valid || fx->cur.pll.state == LCR_FX_ST_HOLDOVER)
@@ -120,11 +122,28 @@ static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
     dec->lock_gained = !cur->locked && dec->locked;
     dec->lock_lost = cur->locked && !dec->locked;
 
-    if (cur->locked && dec->sr < 0 && (cur->si < 0) != (dec->si < 0)) {
-        dec->slip = 1;
-        dec->slip_neg = cur->si < 0;
-        dec->slip_pending = 1;
-        dec->slip_pending_neg = dec->slip_neg;
+    /* slip arm and count */
+    crossing = dec->sr < 0 && (cur->si < 0) != (dec->si < 0);
+    crossing_neg = cur->si < 0;
+    if (!cur->locked) {
+        dec->slip_arm = 0;
+    } else if (!cur->slip_arm) {
+        if (crossing) {
+            dec->slip_arm = 1;
+            dec->slip_arm_neg = crossing_neg;
+        }
+    } else if (crossing) {
+        if (crossing_neg != cur->slip_arm_neg)
+            dec->slip_arm = 0;
+    } else if (dec->sr >= 0) {
+        dec->slip_arm = 0;
+        far_side = (dec->si < 0) != (cur->slip_arm_neg != 0);
+        if (far_side) {
+            dec->slip = 1;
+            dec->slip_neg = cur->slip_arm_neg;
+            dec->slip_pending = 1;
+            dec->slip_pending_neg = dec->slip_neg;
+        }
     }
 }
 

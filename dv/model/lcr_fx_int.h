@@ -310,6 +310,8 @@ typedef struct {
     int slip_neg;
     int slip_pending;
     int slip_pending_neg;
+    int slip_arm;
+    int slip_arm_neg;
     lcr_fx_beat_t obuf[LCR_FX_OBUF_DEPTH];
     int obuf_count;
     int shown;                          /* beats presented, held while stalled */

@@ -602,18 +602,17 @@ static void test_snapshot(void)
     check("counter carried", (long long)(fx->cur.ing.blkcnt >> 32), 0x1234);
 }
 
-/* a phase ramp while locked, each slip shown by the next valid slot at edge 7 */
-static void test_slip(void)
-{
-    int slips = 0;
-    int flagged = 0;
-    int wrong = 0;
-    uint32_t phase = 0;
+/* slip detector with the loop gains at zero, so the input phase is the phase error */
+static int slip_pos;
+static int slip_neg;
+static int slip_unmarked;
+static int slip_crossings;
 
+static void slip_start(uint32_t lock_cfg)
+{
     start();
-    /* AGC settles at once, loop gains zero, slow lock average, fast slip average */
     apb(1, 0x048, 0x00000A62u, NULL, NULL);
-    apb(1, 0x04C, 0x0040802Fu, NULL, NULL);
+    apb(1, 0x04C, lock_cfg, NULL, NULL);
     apb(1, 0x024, 0, NULL, NULL);
     apb(1, 0x028, 0, NULL, NULL);
     apb(1, 0x040, 0xFFFFu, NULL, NULL);
@@ -626,34 +625,140 @@ static void test_slip(void)
     set_beat(40);
     for (int n = 0; n < 40; n++)
         cycle();
-    check("locked before the ramp", fx->cur.dec.locked, 1);
+    check("locked before the slip test", fx->cur.dec.locked, 1);
+    slip_pos = slip_neg = slip_unmarked = slip_crossings = 0;
+}
 
-    for (int n = 0; n < 120; n++) {
-        int pending_seen;
+/* one block at an input phase in 1/1024 cycle, each slip checked in the next status */
+static void slip_block(uint32_t phase)
+{
+    int64_t si_before = fx->cur.dec.si;
+    int pending_seen;
+    int status;
 
-        /* 1/64 cycle per block, a quarter of the table per 16 blocks */
-        phase += 16;
-        for (int k = 0; k < 32; k++) {
-            int c, sn;
-            lcr_fx_trig((int)(phase & 1023u), &c, &sn);
-            in.in_i[k] = (int8_t)((40 * c) / 256);
-            in.in_q[k] = (int8_t)((40 * sn) / 256);
-        }
-        pending_seen = fx->cur.dec.slip && fx->cur.dec.slip_pending;
-        cycle();
-        if (pending_seen) {
-            slips++;
-            if ((fx->cur.dec.beat_s7.status >> LCR_FX_TU_SLIP) & 1u)
-                flagged++;
-            if ((fx->cur.dec.beat_s7.status >> LCR_FX_TU_SLIP_NEG) & 1u)
-                wrong++;
-        }
+    for (int k = 0; k < 32; k++) {
+        int c, sn;
+        lcr_fx_trig((int)(phase & 1023u), &c, &sn);
+        in.in_i[k] = (int8_t)((40 * c) / 256);
+        in.in_q[k] = (int8_t)((40 * sn) / 256);
     }
-    check("slips seen", slips > 0, 1);
-    check("slip in the status two slots on", flagged, slips);
-    check("positive direction", wrong, 0);
-    check("CNT_SLIP_POS", reg_read(0x0C8), (uint32_t)slips);
-    check("CNT_SLIP_NEG", reg_read(0x0CC), 0);
+    pending_seen = fx->cur.dec.slip && fx->cur.dec.slip_pending;
+    cycle();
+    if (fx->cur.dec.sr < 0 && (si_before < 0) != (fx->cur.dec.si < 0))
+        slip_crossings++;
+    if (!pending_seen)
+        return;
+    status = fx->cur.dec.beat_s7.status;
+    if (!((status >> LCR_FX_TU_SLIP) & 1))
+        slip_unmarked++;
+    else if ((status >> LCR_FX_TU_SLIP_NEG) & 1)
+        slip_neg++;
+    else
+        slip_pos++;
+}
+
+static void slip_counters(const char *name, int pos, int neg)
+{
+    char label[80];
+
+    snprintf(label, sizeof(label), "%s: positive slips", name);
+    check(label, slip_pos, pos);
+    snprintf(label, sizeof(label), "%s: negative slips", name);
+    check(label, slip_neg, neg);
+    snprintf(label, sizeof(label), "%s: slip in the status two slots on", name);
+    check(label, slip_unmarked, 0);
+    snprintf(label, sizeof(label), "%s: CNT_SLIP_POS", name);
+    check(label, reg_read(0x0C8), (uint32_t)pos);
+    snprintf(label, sizeof(label), "%s: CNT_SLIP_NEG", name);
+    check(label, reg_read(0x0CC), (uint32_t)neg);
+}
+
+/* ramp the input phase in steps of 16, then hold it while the averages settle */
+static uint32_t slip_ramp(uint32_t phase, int blocks, int step)
+{
+    for (int n = 0; n < blocks; n++) {
+        phase += (uint32_t)step;
+        slip_block(phase);
+    }
+    for (int n = 0; n < 24; n++)
+        slip_block(phase);
+    return phase;
+}
+
+/*
+ * The input turns 1/64 cycle per block, so y^2 turns once in 32 blocks. After
+ * 116 blocks y^2 stops at 3 turns and 225 degrees, having crossed the negative
+ * axis four times but come out into the right half-plane only three times.
+ * Another 16 blocks take it out at 4 turns and 45 degrees.
+ */
+static void test_slip(void)
+{
+    uint32_t phase;
+
+    slip_start(0x0000802Fu);
+    phase = slip_ramp(0, 116, 16);
+    check("ramp: crossings", slip_crossings, 4);
+    slip_counters("ramp in the left half-plane", 3, 0);
+    slip_ramp(phase, 16, 16);
+    slip_counters("ramp out of it", 4, 0);
+
+    slip_start(0x0000802Fu);
+    phase = slip_ramp(0, 116, -16);
+    slip_counters("falling ramp in the left half-plane", 0, 3);
+    slip_ramp(phase, 16, -16);
+    slip_counters("falling ramp out of it", 0, 4);
+}
+
+/* y^2 swings between 163 and 197 degrees, then turns back to zero */
+static void test_slip_waver(void)
+{
+    uint32_t phase = 0;
+
+    slip_start(0x0000802Fu);
+    while (phase < 232) {
+        phase += 8;
+        slip_block(phase);
+    }
+    for (int n = 0; n < 12; n++) {
+        for (int m = 0; m < 6; m++)
+            slip_block(n & 1 ? 232 : 280);
+    }
+    check("waver: vector crossed the axis", slip_crossings >= 10, 1);
+    while (phase > 0) {
+        phase -= 8;
+        slip_block(phase);
+    }
+    for (int n = 0; n < 20; n++)
+        slip_block(0);
+    slip_counters("waver", 0, 0);
+}
+
+/*
+ * With SLIP_SH 0 the average is the block itself, so y^2 can jump straight from
+ * 202.5 degrees into the right half-plane on either side of the real axis.
+ */
+static void test_slip_exit(void)
+{
+    uint32_t phase = 0;
+
+    slip_start(0x0000800Fu);
+    while (phase < 288) {
+        phase += 16;
+        slip_block(phase);
+    }
+    for (int n = 0; n < 20; n++)
+        slip_block(16);
+    slip_counters("exit on the near side", 0, 0);
+
+    slip_start(0x0000800Fu);
+    phase = 0;
+    while (phase < 288) {
+        phase += 16;
+        slip_block(phase);
+    }
+    for (int n = 0; n < 20; n++)
+        slip_block(496);
+    slip_counters("exit on the far side", 1, 0);
 }
 
 /* AGC_TARGET resets to 64 (12 + log2 N), and only powers of two are built */
@@ -1530,6 +1635,8 @@ int main(void)
     test_pps();
     test_snapshot();
     test_slip();
+    test_slip_waver();
+    test_slip_exit();
     test_agc_target_reset();
     test_lane_products();
     test_sequencer();
