@@ -1,7 +1,9 @@
 // Lock and slip detectors of lcr_decide, updated at edge 8 from the block sums. LA and LB
 // average A and B, and the lock flag compares them with hysteresis, so no divider is
-// needed. SR and SI average A and C with a shorter time constant, and a slip is counted
-// while locked when SR is negative and SI changes sign. Both detectors hold in holdover.
+// needed. SR and SI average A and C with a shorter time constant. A crossing of the
+// negative real axis arms the slip detector with its direction, and the slip is counted
+// only when SR turns positive again with SI on the far side, so a vector that wavers on
+// the axis counts nothing. Both detectors hold in holdover.
 
 module lcr_lockdet (
     input wire clk,
@@ -92,6 +94,8 @@ module lcr_lockdet (
   reg [ACC_W-1:0] dec_lb;
   reg [ACC_W-1:0] dec_sr;
   reg [ACC_W-1:0] dec_si;
+  reg dec_slip_arm;
+  reg dec_slip_arm_neg;
 
   wire [ACC_W-1:0] la_next = average(dec_la, target_a, lock_sh);
   wire [ACC_W-1:0] lb_next = average(dec_lb, target_b, lock_sh);
@@ -109,9 +113,18 @@ module lcr_lockdet (
   wire lock_keep = la_level >= off_level;
   wire locked_next = dec_locked ? lock_keep : lock_set;
 
-  // slip: SR negative after the update and SI crossing zero
-  wire si_cross = dec_si[ACC_W-1] ^ si_next[ACC_W-1];
-  wire slip_found = dec_locked && sr_next[ACC_W-1] && si_cross;
+  // crossings of the negative real axis
+  wire sr_negative_next = sr_next[ACC_W-1];
+  wire si_negative = dec_si[ACC_W-1];
+  wire si_negative_next = si_next[ACC_W-1];
+  wire crossing = sr_negative_next && (si_negative ^ si_negative_next);
+  wire crossing_back = crossing && (si_negative != dec_slip_arm_neg);
+
+  // arm, disarm and count
+  wire arm_set = dec_locked && !dec_slip_arm && crossing;
+  wire arm_keep = dec_locked && dec_slip_arm && sr_negative_next && !crossing_back;
+  wire far_side = si_negative_next ^ dec_slip_arm_neg;
+  wire slip_found = dec_locked && dec_slip_arm && !sr_negative_next && far_side;
 
   wire update = dec_valid_s7 && !pll_lock_clear && !pll_hold;
 
@@ -137,6 +150,20 @@ module lcr_lockdet (
     end
   end
 
+  // slip arm and its direction
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_slip_arm     <= 1'b0;
+      dec_slip_arm_neg <= 1'b0;
+    end else if (pll_lock_clear) begin
+      dec_slip_arm     <= 1'b0;
+      dec_slip_arm_neg <= 1'b0;
+    end else if (update) begin
+      dec_slip_arm     <= arm_set || arm_keep;
+      dec_slip_arm_neg <= arm_set ? si_negative : dec_slip_arm_neg;
+    end
+  end
+
   // events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,7 +175,7 @@ module lcr_lockdet (
       dec_lock_gained <= update && !dec_locked && locked_next;
       dec_lock_lost   <= update && dec_locked && !locked_next;
       dec_slip        <= update && slip_found;
-      dec_slip_neg    <= update && slip_found && dec_si[ACC_W-1];
+      dec_slip_neg    <= update && slip_found && dec_slip_arm_neg;
     end
   end
 
@@ -160,7 +187,7 @@ module lcr_lockdet (
       dec_slip_pending_neg <= 1'b0;
     end else if (update && slip_found) begin
       dec_slip_pending     <= 1'b1;
-      dec_slip_pending_neg <= dec_si[ACC_W-1];
+      dec_slip_pending_neg <= dec_slip_arm_neg;
     end else if (dec_slip_take) begin
       dec_slip_pending     <= 1'b0;
       dec_slip_pending_neg <= 1'b0;
