@@ -150,9 +150,11 @@ module lcr_tb;
   real esn0_db = 10.0;
   real blt = 0.001;
   longint nsym = 131072;
+  real linewidth_hz;
+  int slip_sh;
   int agc_tol = int'(48.0 * $sqrt(32.0 / LANES));
   bit nomodel;
-  bit df_given, esn0_given, blt_given, nsym_given;
+  bit df_given, esn0_given, blt_given, nsym_given, linewidth_given, slip_sh_given;
 
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
@@ -161,6 +163,8 @@ module lcr_tb;
     esn0_given = $value$plusargs("ESN0_DB=%f", esn0_db);
     blt_given = $value$plusargs("BLT=%f", blt);
     nsym_given = $value$plusargs("NSYM=%d", nsym);
+    linewidth_given = $value$plusargs("LINEWIDTH_HZ=%f", linewidth_hz);
+    slip_sh_given = $value$plusargs("SLIP_SH=%d", slip_sh);
     void'($value$plusargs("AGC_TOL=%d", agc_tol));
     nomodel = $test$plusargs("NOMODEL");
   end
@@ -383,6 +387,7 @@ module lcr_tb;
       "modes": test_modes();
       "nco": test_nco();
       "slips": test_slips();
+      "phasenoise": test_phasenoise();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);

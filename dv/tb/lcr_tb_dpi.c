@@ -224,6 +224,12 @@ int lcr_tb_stream_bits(void *handle, int seq)
     return (int)s->bits[seq % HISTORY];
 }
 
+/* Wiener phase noise from the next beat on, both lasers' linewidth in Hz */
+void lcr_tb_stream_set_linewidth(void *handle, double linewidth_hz)
+{
+    lcr_ch_set_linewidth(((tb_stream *)handle)->ch, linewidth_hz);
+}
+
 int lcr_tb_stream_add_phase_jump(void *handle, long long symbol, double cycles)
 {
     return lcr_channel_add_phase_jump(((tb_stream *)handle)->ch, symbol, cycles);

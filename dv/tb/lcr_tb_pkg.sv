@@ -121,6 +121,8 @@ package lcr_tb_pkg;
       input int lanes, input real esn0_db, input real freq_hz, input int seed, input int noise);
   import "DPI-C" function int lcr_tb_stream_beat(input chandle handle, output bit [IN_W-1:0] tdata);
   import "DPI-C" function int lcr_tb_stream_bits(input chandle handle, input int seq);
+  import "DPI-C" function void lcr_tb_stream_set_linewidth(input chandle handle,
+                                                          input real linewidth_hz);
   import "DPI-C" function int lcr_tb_stream_add_phase_jump(
       input chandle handle, input longint symbol, input real cycles);
   import "DPI-C" function int lcr_tb_stream_add_rate(

@@ -372,8 +372,8 @@
   endtask
 
   // A phase ramp in TRACK, after which the loop must settle on the other BPSK point. The
-  // detector counts a slip only while the phase error grows through pi/2, so a ramp is used
-  // rather than a step, which jumps past pi/2 and is never counted.
+  // detector counts a slip only once the averaged y^2 vector has turned through the negative
+  // axis and out beyond it, so a ramp is used rather than a step, which jumps past pi/2.
   task automatic slip_case(input real cycles, output string summary);
     bit [31:0] pos0, neg0, loss0, pos1, neg1, loss1, status;
     int equilibrium0, moved, tracked;

@@ -5,6 +5,7 @@
   localparam int AMBIGUITY_SPAN = 128;
   localparam real AMBIGUITY_HYSTERESIS = 0.15;
   localparam int SLIP_CASES_SHOWN = 6;
+  localparam real LINEWIDTH_SHARE = 0.042;
 
   // Pi rotations of the NCO against the channel's carrier, from the phase monitor's tracker.
   // Every move of its equilibrium by a half cycle is one slip, upward being positive.
@@ -80,21 +81,23 @@
     return flips;
   endfunction
 
-  // Tracked slips with no block slip event of the same direction within SLIP_MATCH_BLOCKS,
-  // and block events with no tracked slip, each listed once
-  function automatic string unmatched_slips(output int missed, output int extra);
+  // Tracked slips with no counted slip of the same direction within SLIP_MATCH_BLOCKS, and
+  // counted slips with no tracked slip, each listed once
+  function automatic string unmatched_slips(ref longint counted_cycle[$],
+                                            ref bit counted_negative[$], output int missed,
+                                            output int extra);
     bit used[$];
     string text = "";
     int shown = 0;
     missed = 0;
     extra = 0;
-    foreach (slip_event_cycle[e]) used.push_back(1'b0);
+    foreach (counted_cycle[e]) used.push_back(1'b0);
     foreach (tracked_slip_cycle[t]) begin
       bit found = 1'b0;
-      foreach (slip_event_cycle[e])
-        if (!found && !used[e] && slip_event_negative[e] == tracked_slip_negative[t]
-            && slip_event_cycle[e] >= tracked_slip_cycle[t] - SLIP_MATCH_BLOCKS
-            && slip_event_cycle[e] <= tracked_slip_cycle[t] + SLIP_MATCH_BLOCKS) begin
+      foreach (counted_cycle[e])
+        if (!found && !used[e] && counted_negative[e] == tracked_slip_negative[t]
+            && counted_cycle[e] >= tracked_slip_cycle[t] - SLIP_MATCH_BLOCKS
+            && counted_cycle[e] <= tracked_slip_cycle[t] + SLIP_MATCH_BLOCKS) begin
           used[e] = 1'b1;
           found = 1'b1;
         end
@@ -106,31 +109,113 @@
                                   tracked_slip_cycle[t])};
       end
     end
-    foreach (slip_event_cycle[e])
+    foreach (counted_cycle[e])
       if (!used[e]) begin
         extra++;
         if (shown++ < SLIP_CASES_SHOWN)
           text = {text, $sformatf(" %s slip counted at cycle %0d without a pi rotation;",
-                                  slip_event_negative[e] ? "negative" : "positive",
-                                  slip_event_cycle[e])};
+                                  counted_negative[e] ? "negative" : "positive",
+                                  counted_cycle[e])};
       end
     return text;
   endfunction
 
-  // Natural slips at low Es/N0 with SLIP_SH, LOCK_SH and ERASE_THR at their reset values,
-  // counted by the testbench from the carrier phase and from the decoded bits, against the
-  // block's slip counters. Lock thresholds follow the Es/N0, because the reset ones never
+  // A tracked slip with another one within the window, which the averaging may merge with it
+  function automatic bit crowded_slip(input int t, input longint window);
+    foreach (tracked_slip_cycle[u])
+      if (u != t && tracked_slip_cycle[u] >= tracked_slip_cycle[t] - window
+          && tracked_slip_cycle[u] <= tracked_slip_cycle[t] + window)
+        return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Events against the tracked slips, each within the window and of the same direction when
+  // directed. An isolated slip without its event is missed, and an event left over is extra.
+  // A crowded slip may go without one, and an event near it is not extra.
+  function automatic string compare_slips(input string what, ref longint event_cycle[$],
+                                          ref bit event_negative[$], input bit directed,
+                                          input longint window, output int matched,
+                                          output int missed, output int merged,
+                                          output int extra);
+    bit used[$];
+    string text = "";
+    int shown = 0;
+    matched = 0;
+    missed = 0;
+    merged = 0;
+    extra = 0;
+    foreach (event_cycle[e]) used.push_back(1'b0);
+    foreach (tracked_slip_cycle[t]) begin
+      bit found = 1'b0;
+      foreach (event_cycle[e])
+        if (!found && !used[e] && (!directed || event_negative[e] == tracked_slip_negative[t])
+            && event_cycle[e] >= tracked_slip_cycle[t] - window
+            && event_cycle[e] <= tracked_slip_cycle[t] + window) begin
+          used[e] = 1'b1;
+          found = 1'b1;
+        end
+      if (found) begin
+        matched++;
+      end else if (crowded_slip(t, window)) begin
+        merged++;
+      end else begin
+        missed++;
+        if (shown++ < SLIP_CASES_SHOWN)
+          text = {text, $sformatf(" %s slip at cycle %0d without %s;",
+                                  tracked_slip_negative[t] ? "negative" : "positive",
+                                  tracked_slip_cycle[t], what)};
+      end
+    end
+    foreach (event_cycle[e])
+      if (!used[e]) begin
+        bit near_crowded = 1'b0;
+        foreach (tracked_slip_cycle[t])
+          if (event_cycle[e] >= tracked_slip_cycle[t] - window
+              && event_cycle[e] <= tracked_slip_cycle[t] + window && crowded_slip(t, window))
+            near_crowded = 1'b1;
+        if (near_crowded) begin
+          merged++;
+        end else begin
+          extra++;
+          if (shown++ < SLIP_CASES_SHOWN)
+            text = {text, $sformatf(" %s at cycle %0d without a slip;", what, event_cycle[e])};
+        end
+      end
+    return text;
+  endfunction
+
+  // Results of one natural-slip run
+  typedef struct {
+    longint symbols;
+    int slip_sh;
+    int tracked_pos;
+    int tracked_neg;
+    int counted_pos;
+    int counted_neg;
+    int marked_pos;
+    int marked_neg;
+    int crowded;
+    int flips;
+    int lock_losses;
+  } slip_tally_t;
+
+  // tuser slip marks, at the cycle of the slip step that raised them, and decoded-bit flips
+  // at the cycle their beat entered
+  longint mark_cycle[$];
+  bit mark_negative[$];
+  longint flip_cycle[$];
+  bit flip_negative[$];
+
+  // Natural slips with SLIP_SH, LOCK_SH and ERASE_THR at their reset values, counted by the
+  // testbench from the carrier phase and from the decoded bits, against the block's slip
+  // counters and tuser marks. Lock thresholds follow the Es/N0, because the reset ones never
   // lock below about 0 dB.
-  task automatic test_slips();
+  task automatic natural_slips(input real linewidth_hz, output slip_tally_t tally);
     real wnt;
     longint settle, blocks, first_symbol, last_symbol, flip_symbol[$];
     bit [31:0] lock_cfg, decide_cfg, pos0, neg0, loss0, pos1, neg1, loss1;
-    int tracked_pos, tracked_neg, flips, missed, extra;
-    string cases;
 
     if (!df_given) df_mhz = 0.0;
-    if (!esn0_given) esn0_db = -10.0;
-    if (!nsym_given) nsym = 1048576;
     wnt = 2.0 * blt / (XI + 1.0 / (4.0 * XI));
     settle = longint'(40.0 / (XI * wnt)) / LANES + 64;
     blocks = nsym / LANES;
@@ -139,17 +224,24 @@
     power_on_reset();
     program_gains(blt, blt, esn0_db);
     program_lock_thresholds(esn0_db);
+    if (slip_sh_given) begin
+      read(R_LOCK_CFG, lock_cfg);
+      write(R_LOCK_CFG, field_put(lock_cfg, F_LOCK_SLIP_SH, slip_sh));
+    end
     program_agc();
     write(R_LOOP_CFG, mask(F_LOOP_FLL_DISABLE));
     commit();
     read(R_LOCK_CFG, lock_cfg);
     read(R_DECIDE_CFG, decide_cfg);
-    check(field_get(lock_cfg, F_LOCK_SLIP_SH) ==
+
+    // +SLIP_SH is for measurements away from the reset value, and such a run never passes
+    check(!slip_sh_given && field_get(lock_cfg, F_LOCK_SLIP_SH) ==
           field_get(lcr_tb_reg_reset(int'(R_LOCK_CFG)), F_LOCK_SLIP_SH)
           && decide_cfg == lcr_tb_reg_reset(int'(R_DECIDE_CFG)),
           $sformatf("slip settings not at reset: LOCK_CFG 0x%08h, DECIDE_CFG 0x%08h", lock_cfg,
                     decide_cfg));
     open_stream(df_mhz, esn0_db);
+    lcr_tb_stream_set_linewidth(stream, linewidth_hz);
     enable_block();
     wait_state(ST_PLL_ACQ, 20000, "AGC");
     wait_lock(100000, "slips");
@@ -167,6 +259,8 @@
     tracked_slip_negative.delete();
     slip_event_cycle.delete();
     slip_event_negative.delete();
+    scoreboard.slip_beat_cycle.delete();
+    scoreboard.slip_beat_negative.delete();
     scoreboard.error_seq.delete();
     scoreboard.error_lane.delete();
     scoreboard.bits_checked = 0;
@@ -186,31 +280,109 @@
     read(R_CNT_SLIP_NEG, neg1);
     read(R_CNT_LOCK_LOSS, loss1);
 
+    // a beat carries the mark of the slip found six cycles after it entered
+    mark_cycle.delete();
+    mark_negative.delete();
+    foreach (scoreboard.slip_beat_cycle[k]) begin
+      mark_cycle.push_back(scoreboard.slip_beat_cycle[k] + 6);
+      mark_negative.push_back(scoreboard.slip_beat_negative[k]);
+    end
+
+    tally = '{default: 0};
+    tally.symbols = last_symbol - first_symbol + 1;
+    tally.slip_sh = field_get(lock_cfg, F_LOCK_SLIP_SH);
     foreach (tracked_slip_negative[k])
-      if (tracked_slip_negative[k]) tracked_neg++;
-      else tracked_pos++;
-    flips = ambiguity_flips(first_symbol, last_symbol, flip_symbol);
+      if (tracked_slip_negative[k]) tally.tracked_neg++;
+      else tally.tracked_pos++;
+    foreach (mark_negative[k])
+      if (mark_negative[k]) tally.marked_neg++;
+      else tally.marked_pos++;
+    foreach (tracked_slip_cycle[k]) tally.crowded += crowded_slip(k, 4 << tally.slip_sh);
+    tally.counted_pos = pos1 - pos0;
+    tally.counted_neg = neg1 - neg0;
+    tally.lock_losses = loss1 - loss0;
+    tally.flips = ambiguity_flips(first_symbol, last_symbol, flip_symbol);
+    flip_cycle.delete();
+    flip_negative.delete();
+    foreach (flip_symbol[k]) begin
+      flip_cycle.push_back(flip_symbol[k] / LANES + (cycle - 1 - seq_ring[(cycle-1)%8]));
+      flip_negative.push_back(1'b0);
+    end
+
     foreach (tracked_slip_cycle[k])
       $display("carrier slip %s at cycle %0d", tracked_slip_negative[k] ? "negative" : "positive",
                tracked_slip_cycle[k]);
-    foreach (slip_event_cycle[k])
-      $display("block slip %s at cycle %0d", slip_event_negative[k] ? "negative" : "positive",
-               slip_event_cycle[k]);
+    foreach (mark_cycle[k])
+      $display("block slip %s at cycle %0d", mark_negative[k] ? "negative" : "positive",
+               mark_cycle[k]);
     foreach (flip_symbol[k]) $display("decoded-bit flip at symbol %0d", flip_symbol[k]);
-    cases = unmatched_slips(missed, extra);
 
-    check(loss1 == loss0 && dut.dec_locked === 1'b1,
-          $sformatf("lock lost %0d times, so slips went uncounted", loss1 - loss0));
-    check(tracked_pos + tracked_neg > 0, "no natural slip in the run, the comparison is empty");
-    check(flips == tracked_pos + tracked_neg,
-          $sformatf("the decoded bits show %0d pi flips and the carrier phase %0d slips", flips,
-                    tracked_pos + tracked_neg));
-    check(pos1 - pos0 == tracked_pos && neg1 - neg0 == tracked_neg,
+    check(tally.lock_losses == 0 && dut.dec_locked === 1'b1,
+          $sformatf("lock lost %0d times, so slips went uncounted", tally.lock_losses));
+    check(tally.tracked_pos + tally.tracked_neg > 0,
+          "no natural slip in the run, the comparison is empty");
+    check(tally.marked_pos == tally.counted_pos && tally.marked_neg == tally.counted_neg,
+          $sformatf("tuser marks %0d positive and %0d negative slips, the counters %0d and %0d",
+                    tally.marked_pos, tally.marked_neg, tally.counted_pos, tally.counted_neg));
+  endtask
+
+  // Natural slips at -10 dB, which the block must count exactly
+  task automatic test_slips();
+    slip_tally_t tally;
+    int missed, extra;
+    string cases;
+
+    if (!esn0_given) esn0_db = -10.0;
+    if (!nsym_given) nsym = 1048576;
+    natural_slips(0.0, tally);
+    check(tally.flips == tally.tracked_pos + tally.tracked_neg,
+          $sformatf("the decoded bits show %0d pi flips and the carrier phase %0d slips",
+                    tally.flips, tally.tracked_pos + tally.tracked_neg));
+    cases = unmatched_slips(mark_cycle, mark_negative, missed, extra);
+    check(tally.counted_pos == tally.tracked_pos && tally.counted_neg == tally.tracked_neg,
           $sformatf("block counted %0d positive and %0d negative slips, the carrier made %0d and %0d;%s",
-                    pos1 - pos0, neg1 - neg0, tracked_pos, tracked_neg, cases));
-
+                    tally.counted_pos, tally.counted_neg, tally.tracked_pos, tally.tracked_neg,
+                    cases));
     figures = $sformatf(
         "BLT %g at %.1f dB over %0d symbols, SLIP_SH %0d: carrier slips %0d positive and %0d negative, %0d pi flips in the decoded bits, block counted %0d and %0d (%0d slips missed, %0d extra)",
-        blt, esn0_db, last_symbol - first_symbol + 1, field_get(lock_cfg, F_LOCK_SLIP_SH),
-        tracked_pos, tracked_neg, flips, pos1 - pos0, neg1 - neg0, missed, extra);
+        blt, esn0_db, tally.symbols, tally.slip_sh, tally.tracked_pos, tally.tracked_neg,
+        tally.flips, tally.counted_pos, tally.counted_neg, missed, extra);
+  endtask
+
+  // Natural slips at -5 dB from laser phase noise, with the linewidth from +LINEWIDTH_HZ or
+  // else a share of the loop noise bandwidth. Slips closer together than four averaging
+  // time constants of the slip detector may merge, in the decoded bits as in the block's
+  // count, and every other slip must be counted once.
+  task automatic test_phasenoise();
+    slip_tally_t tally;
+    int matched, missed, merged, extra, flips_matched, flips_missed, flips_merged, flips_extra;
+    longint window;
+    string cases, flip_cases;
+    real linewidth;
+
+    if (!esn0_given) esn0_db = -5.0;
+    if (!nsym_given) nsym = 16777216;
+    linewidth = linewidth_given ? linewidth_hz : LINEWIDTH_SHARE * blt * SYMBOL_RATE;
+    natural_slips(linewidth, tally);
+    window = 4 << tally.slip_sh;
+    flip_cases = compare_slips("a decoded-bit flip", flip_cycle, flip_negative, 1'b0, window,
+                               flips_matched, flips_missed, flips_merged, flips_extra);
+    cases = compare_slips("a count", mark_cycle, mark_negative, 1'b1, window, matched, missed,
+                          merged, extra);
+    check(tally.tracked_pos + tally.tracked_neg >= 10,
+          $sformatf("only %0d natural slips in the run", tally.tracked_pos + tally.tracked_neg));
+    // The bits flip while the phase error is past pi/2 and the tracker moves at 3 pi/4, so a
+    // flip without a slip is an excursion that turned back, and only missing flips fail.
+    check(flips_missed == 0,
+          $sformatf("%0d isolated slips of the carrier phase not in the decoded bits;%s",
+                    flips_missed, flip_cases));
+    check(missed == 0 && extra == 0,
+          $sformatf("block counted %0d positive and %0d negative slips, the carrier made %0d and %0d: %0d isolated slips missed, %0d extra counts;%s",
+                    tally.counted_pos, tally.counted_neg, tally.tracked_pos, tally.tracked_neg,
+                    missed, extra, cases));
+    figures = $sformatf(
+        "BLT %g at %.1f dB over %0d symbols, linewidth %.1f kHz, SLIP_SH %0d: carrier slips %0d positive and %0d negative (%0d within %0d blocks of another), %0d pi flips in the decoded bits (%0d without a slip), block counted %0d and %0d: %0d matched, %0d missed, %0d merged, %0d extra",
+        blt, esn0_db, tally.symbols, linewidth / 1.0e3, tally.slip_sh, tally.tracked_pos,
+        tally.tracked_neg, tally.crowded, window, tally.flips, flips_extra, tally.counted_pos,
+        tally.counted_neg, matched, missed, merged, extra);
   endtask

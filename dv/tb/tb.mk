@@ -21,6 +21,7 @@ TB_LOG = $(TB_BUILD)/$(TEST)$(TB_LANE_TAG)_$(SEED).log
 TB_DEFINES = $(call sim_define,LCR_TB_LANES,$(LANES))
 TB_PLUSARGS = +TEST=$(TEST) +SEED=$(SEED) $(if $(DF_MHZ),+DF_MHZ=$(DF_MHZ)) \
   $(if $(ESN0_DB),+ESN0_DB=$(ESN0_DB)) $(if $(BLT),+BLT=$(BLT)) $(if $(NSYM),+NSYM=$(NSYM)) \
+  $(if $(LINEWIDTH_HZ),+LINEWIDTH_HZ=$(LINEWIDTH_HZ)) $(if $(SLIP_SH),+SLIP_SH=$(SLIP_SH)) \
   $(if $(NOMODEL),+NOMODEL)
 
 # XINIT=1 starts every register of the DUT from random values
@@ -51,11 +52,16 @@ TB_COMMAND = $(if $(XINIT),\
 #     2^22, where one phase LSB moves the table index, at least 8 of them;
 #   slips: natural slips at -10 dB and BLT 0.001 with the reset slip settings, where the
 #     seed gives a few with lock held. The block's positive and negative counts must equal
-#     the slips of the carrier phase, which the decoded bits must confirm.
+#     the slips of the carrier phase, which the decoded bits must confirm;
+#   phasenoise: natural slips from laser phase noise at -5 dB with the reset slip settings,
+#     at least ten per run and lock held. Each slip with no other within 4 * 2^SLIP_SH
+#     blocks must flip the decoded bits and be counted once with its direction within that
+#     window, in the counters and the tuser marks, and no count may lack a slip. The runs
+#     take about 80 s (BLT 0.001, 2^24 symbols) and 130 s (BLT 0.0005, 2^25 symbols).
 TB_TESTS := smoke_1 xinit_2 latency_1 errors_1 reset_1 pullin_5 pullin_10 \
   variance_1 variance_2 variance_3 variance_4 variance_5 \
   acquire_3 acquire_4 doppler_1 handoff_1 clamp_1 fade_11 pijump_1 misc_1 modes_1 nco_1 \
-  slips_10
+  slips_10 phasenoise_1 phasenoise_16
 TB_RUN_smoke_1 := TEST=smoke SEED=1 NSYM=131072
 TB_RUN_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1
 TB_RUN_latency_1 := TEST=latency SEED=1 NSYM=640000
@@ -79,6 +85,8 @@ TB_RUN_misc_1 := TEST=misc SEED=1
 TB_RUN_modes_1 := TEST=modes SEED=1
 TB_RUN_nco_1 := TEST=nco SEED=1
 TB_RUN_slips_10 := TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576
+TB_RUN_phasenoise_1 := TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM=16777216
+TB_RUN_phasenoise_16 := TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432
 
 # Runs of the 8-lane build, which is the size that goes through layout and netlist
 # simulation, with the bounds above. Offsets are in Hz at 768 MBaud: the pull-in from
@@ -88,7 +96,7 @@ TB_RUN_slips_10 := TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576
 # Runs that fail today and stay in the suite, each with a line in the README's known
 # issues. test-top reports them apart, and fails if one of them passes, so the list is
 # kept current.
-TB_KNOWN_FAIL := slips_10
+TB_KNOWN_FAIL := slips_10 phasenoise_1 phasenoise_16
 
 TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
   lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
@@ -124,7 +132,8 @@ sweep_offset = $(shell awk 'BEGIN { printf "%.2f", -300 + 600 * ($(1) - 1) / 19 
 TB_JOBS ?= $(shell nproc)
 TB_CI_DIR := $(TB_BUILD)/ci
 TB_CI_RUNS := $(TB_TESTS) $(TB_TESTS_LANES8)
-TB_CI_LONG := $(filter variance_5 acquire_3 acquire_4 latency_1,$(TB_CI_RUNS))
+TB_CI_LONG := $(filter phasenoise_16,$(TB_CI_RUNS)) $(filter phasenoise_1,$(TB_CI_RUNS)) \
+  $(filter variance_5 acquire_3 acquire_4 latency_1,$(TB_CI_RUNS))
 TB_CI_SHORT := $(filter-out $(TB_CI_LONG),$(TB_CI_RUNS))
 
 .PHONY: sim test-top acquire-sweep sweep-runs sweep-summary
