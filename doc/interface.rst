@@ -300,6 +300,75 @@ Counters
 The event counters are 32 bits and stop at 0xFFFFFFFF. ``CMD.CNT_CLEAR`` clears every
 counter.
 
+Slip counts
+-----------
+
+A slip is counted once the averaged y^2 vector (SR, SI) has turned through the negative
+real axis and come out into the right half-plane beyond it (``architecture.rst``, lock and
+slip detectors). The count goes to CNT_SLIP_POS or CNT_SLIP_NEG, raises
+``INT_STATUS.SLIP`` and marks the next valid beat with ``slip`` and, for a negative slip,
+``slip_negative``. A positive slip is one in which the phase error grew through pi/2.
+Because SR and SI average over about 2^SLIP_SH blocks, the count comes a few tens of
+blocks after the carrier slipped at the reset SLIP_SH of 6.
+
+The estimator is meant to count every slip of the carrier once, with its direction, while
+lock is held at Es/N0 from -5 dB up, at BLT 0.0005 and 0.001, with the reset SLIP_SH. A
+slip of the carrier is a move of the loop to the other BPSK point, which the testbench
+finds from the channel's phase against the NCO and which flips the pi ambiguity of the
+decoded bits. The averages forget all but 2 % of their past in four time constants, so
+counts are judged within a window of W = 4 * 2^SLIP_SH blocks (256 at reset):
+
+* a slip with no other slip within W blocks is counted exactly once, with its direction,
+  within W blocks of it;
+* slips closer together than W blocks may be counted as fewer, because the averaged vector
+  sees them as one movement. A slip undone within W blocks may count as nothing, and two
+  slips the same way may count as one;
+* no slip is counted without a slip of the carrier within W blocks.
+
+The ``phasenoise`` test checks exactly this, with laser phase noise in the channel to make
+natural slips at -5 dB. Lock thresholds are set for the operating point as in the other
+low-Es/N0 tests. The block does not meet the tolerance at the reset SLIP_SH. The averaged
+vector reaches the negative axis only when the phase error stays beyond pi/2 for a good
+part of 2^SLIP_SH blocks, and most natural slips here pass faster than that, so they are
+missed. With the error spread by phase noise the averaged vector is also short at times,
+and noise can then turn it through the axis with no slip. At the linewidths that give ten
+slips per run lock is lost at times, often at BLT 0.0005, and a slip while unlocked is
+never counted.
+
+The figures below are over 2^24 symbols at -5 dB, each from
+``make sim TEST=phasenoise SEED=s BLT=b LINEWIDTH_HZ=l NOMODEL=1``. Matched slips were
+counted as the tolerance asks, missed ones had no other slip within W, merged ones had
+one (with any count near them), and false counts had no slip of their direction within W.
+
+======  =========  ====  ==============  ===============  =======  ======  ======  =====  ==========
+BLT     linewidth  seed  slips (+ / -)   counted (+ / -)  matched  missed  merged  false  lock lost
+======  =========  ====  ==============  ===============  =======  ======  ======  =====  ==========
+0.001   129 kHz    1     6 / 10          3 / 1            1        15      0       3      0
+0.001   129 kHz    2     7 / 16          3 / 4            1        20      2       6      3
+0.001   129 kHz    3     7 / 2           0 / 3            0        7       2       3      3
+0.001   129 kHz    4     7 / 8           0 / 1            0        12      3       1      2
+0.001   129 kHz    5     17 / 8          4 / 0            3        17      5       1      2
+0.0005  78 kHz     16    3 / 5           2 / 3            5        3       0       0      9
+0.0005  78 kHz     17    4 / 5           1 / 1            2        7       0       0      5
+0.0005  78 kHz     18    1 / 4           0 / 2            2        3       0       0      4
+0.0005  78 kHz     19    5 / 2           2 / 2            4        3       0       0      6
+0.0005  78 kHz     20    3 / 1           0 / 0            0        2       2       0      3
+======  =========  ====  ==============  ===============  =======  ======  ======  =====  ==========
+
+Over the five seeds at BLT 0.001 the block matched 5 of 88 slips and made 14 false counts,
+and at BLT 0.0005 it matched 13 of 33 with none false. A shorter average finds more slips
+but counts more that did not happen. For seed 1 at BLT 0.001 (``SLIP_SH=n`` added to the
+command above, a setting the test refuses to pass), SLIP_SH 4 matched 11 of 16 slips with
+8 false counts, SLIP_SH 3 matched all 16 with 6 false, and SLIP_SH 2 matched all 16 with
+17 false.
+
+The two CI runs compare the RTL with the model every clock, and they agree. At BLT 0.001
+(``make sim TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM=16777216``) the
+block matched 2 of 16 slips, missed 14 and made 3 false counts, with lock held. At BLT
+0.0005 over 2^25 symbols
+(``make sim TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432``) it
+matched 10 of 19, missed 9 and made no false count, and lock was lost 16 times.
+
 48-bit values
 -------------
 

@@ -89,6 +89,12 @@ slips        natural slips at -10 dB and BLT 0.001 with the reset   3
              slip settings, counted from the carrier phase (with
              direction) and from the decoded bits, against the
              block's slip counters
+phasenoise   natural slips from laser phase noise at -5 dB, BLT     slip counts
+             0.001 and 0.0005, reset slip settings, at least ten    (``interface.rst``)
+             per run with lock held: every slip with no other
+             within 4 * 2^SLIP_SH blocks seen in the decoded bits
+             and counted once with its direction, in the counters
+             and the tuser marks, and no count without a slip
 ===========  =====================================================  =================
 
 The unit testbenches of lcr_pll and lcr_fll (``make test-pll-unit`` and
@@ -104,9 +110,11 @@ gate on clean signals and on noise.
 A run that fails today stays in the suite. It is named in ``TB_KNOWN_FAIL`` in
 ``dv/tb/tb.mk`` and in the README's known issues, ``make test-top`` reports it apart from
 the others, and a listed run that starts to pass fails the suite, so the list cannot go
-stale. The one listed run is ``slips_10``: at -10 dB the block's slip estimator both
-misses natural slips and counts slips that did not happen (the README gives the
-figures). The run still compares the RTL with the model every clock, and they agree.
+stale. The listed runs are those of the slip estimator. In ``slips_10`` at -10 dB the
+block both misses natural slips and counts slips that did not happen (the README gives the
+figures). In ``phasenoise_1`` and ``phasenoise_16`` at -5 dB it misses most natural slips
+at the reset SLIP_SH, and the BLT 0.0005 run also loses lock (``interface.rst`` gives the
+figures). The runs still compare the RTL with the model every clock, and they agree.
 
 Counter saturation cannot be reached by traffic in simulation. It is covered by the
 formal proof of the register block.
