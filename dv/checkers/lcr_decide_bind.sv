@@ -32,5 +32,7 @@ bind lcr_decide lcr_decide_checker #(
     .dec_la              (u_lockdet.dec_la),
     .dec_lb              (u_lockdet.dec_lb),
     .dec_sr              (u_lockdet.dec_sr),
-    .dec_si              (u_lockdet.dec_si)
+    .dec_si              (u_lockdet.dec_si),
+    .dec_slip_arm        (u_lockdet.dec_slip_arm),
+    .dec_slip_arm_neg    (u_lockdet.dec_slip_arm_neg)
 );

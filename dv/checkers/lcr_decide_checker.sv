@@ -32,7 +32,9 @@ module lcr_decide_checker #(
     input logic [       27:0] dec_la,
     input logic [       27:0] dec_lb,
     input logic [       27:0] dec_sr,
-    input logic [       27:0] dec_si
+    input logic [       27:0] dec_si,
+    input logic               dec_slip_arm,
+    input logic               dec_slip_arm_neg
 );
 
   // disable iff reads rst_n as a plain signal next to the design's asynchronous reset
@@ -142,8 +144,9 @@ module lcr_decide_checker #(
       pll_lock_clear
   ));
   a_rose :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      armed && $rose(dec_locked) |-> dec_lock_gained);
+  assert property (@(posedge clk) disable iff (!rst_n) armed && $rose(
+      dec_locked
+  ) |-> dec_lock_gained);
   a_fell :
   assert property (@(posedge clk) disable iff (!rst_n) armed && ($fell(
       dec_locked
@@ -174,7 +177,81 @@ module lcr_decide_checker #(
       dec_locked
   ) && !dec_lock_gained && !dec_lock_lost && !dec_slip);
 
+  // detector state before the last edge
+  logic was_update;
+  logic was_locked;
+  logic was_slip_arm;
+  logic was_slip_arm_neg;
+  logic was_si_negative;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      was_update       <= 1'b0;
+      was_locked       <= 1'b0;
+      was_slip_arm     <= 1'b0;
+      was_slip_arm_neg <= 1'b0;
+      was_si_negative  <= 1'b0;
+    end else begin
+      was_update       <= dec_valid_s7 && !pll_lock_clear && !pll_hold;
+      was_locked       <= dec_locked;
+      was_slip_arm     <= dec_slip_arm;
+      was_slip_arm_neg <= dec_slip_arm_neg;
+      was_si_negative  <= dec_si[27];
+    end
+  end
+
+  // A crossing is negative when SI was below zero before it. After an update, the far
+  // side of the armed direction is SI < 0 for a positive arm and SI >= 0 for a negative one.
+  logic crossing;
+  logic crossing_back;
+  logic far_side;
+
+  assign crossing = dec_sr[27] && (dec_si[27] != was_si_negative);
+  assign crossing_back = crossing && (was_si_negative != was_slip_arm_neg);
+  assign far_side = dec_si[27] != was_slip_arm_neg;
+
+  // slip arm
+  a_arm_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) pll_lock_clear ##1 armed |-> !dec_slip_arm);
+  a_arm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!pll_lock_clear && (!dec_valid_s7 || pll_hold)) ##1 armed |-> $stable(
+      dec_slip_arm
+  ) && $stable(
+      dec_slip_arm_neg
+  ));
+  a_arm_unlocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed && was_update && !was_locked |-> !dec_slip_arm && !dec_slip);
+  a_arm_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed && was_update && was_locked && !was_slip_arm |->
+    dec_slip_arm == crossing && (!crossing || dec_slip_arm_neg == was_si_negative) && !dec_slip);
+  a_arm_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed && was_update && was_locked && was_slip_arm && crossing_back |->
+    !dec_slip_arm && !dec_slip);
+  a_arm_stay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed && was_update && was_locked && was_slip_arm && dec_sr[27] && !crossing_back |->
+    dec_slip_arm && dec_slip_arm_neg == was_slip_arm_neg && !dec_slip);
+  a_arm_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed && was_update && was_locked && was_slip_arm && !dec_sr[27] |->
+    !dec_slip_arm && dec_slip == far_side);
+
+  // While armed, SI can leave the far side only by a crossing back or with SR >= 0, and
+  // both disarm, so an armed detector always has SI on the far side.
+  a_arm_far_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_slip_arm |-> dec_si[27] != dec_slip_arm_neg);
+
   // slips
+  a_slip_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed && dec_slip |->
+    was_update && was_locked && was_slip_arm && dec_slip_neg == was_slip_arm_neg &&
+    !dec_sr[27] && far_side && !dec_slip_arm);
   a_slip_dir :
   assert property (@(posedge clk) disable iff (!rst_n) dec_slip_neg |-> dec_slip);
   a_slip_locked :
