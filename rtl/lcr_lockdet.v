@@ -1,9 +1,8 @@
-// Lock and slip detectors of lcr_decide, updated at edge 8 from the block sums. LA and LB
-// average A and B, and the lock flag compares them with hysteresis, so no divider is
-// needed. SR and SI average A and C with a shorter time constant. A crossing of the
-// negative real axis arms the slip detector with its direction, and the slip is counted
-// only when SR turns positive again with SI on the far side, so a vector that wavers on
-// the axis counts nothing. Both detectors hold in holdover.
+// Lock and slip detectors of lcr_decide, updated at edge 8 from the block sums and held in
+// holdover. LA and LB average A and B, and the lock flag compares them with hysteresis, so
+// no divider is needed. SR and SI average A and C with a shorter time constant. A crossing
+// of the negative real axis arms the slip detector with its direction, and the slip is
+// counted only if SR then comes back to zero or above with SI still on the far side.
 
 module lcr_lockdet (
     input wire clk,
