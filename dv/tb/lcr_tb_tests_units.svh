@@ -878,6 +878,43 @@
     hold.sum_exit = loop_sum();
   endtask
 
+  // Time in each state from the AGC restart at the holdover limit to lock, in clocks
+  typedef struct {
+    longint state_cycles[6];
+    longint total;
+    int estimates;
+    int handoffs;
+    int fll_entries;
+  } relock_t;
+
+  task automatic watch_relock(input longint limit, input string why, output relock_t relock);
+    int previous;
+    relock = '{default: 0};
+    previous = int'(dut.pll_state);
+    while (!(dut.dec_locked === 1'b1 && (int'(dut.pll_state) == ST_PLL_ACQ
+             || int'(dut.pll_state) == ST_TRACK))) begin
+      relock.state_cycles[int'(dut.pll_state) % 6]++;
+      if (dut.fll_update === 1'b1) relock.estimates++;
+      if (dut.pll_handoff_ack === 1'b1) relock.handoffs++;
+      tick();
+      if (int'(dut.pll_state) == ST_FLL && previous != ST_FLL) relock.fll_entries++;
+      previous = int'(dut.pll_state);
+      if (++relock.total > limit) begin
+        check(0, $sformatf("%s: no lock within %0d cycles (state %s)", why, limit,
+                           state_name(int'(dut.pll_state))));
+        finish_test();
+      end
+    end
+  endtask
+
+  function automatic string relock_summary(relock_t relock);
+    return $sformatf(
+        "AGC %0d, FLL %0d with %0d estimates, %0d FLL entries and %0d hand-offs, PLL_ACQ %0d, TRACK %0d, HOLDOVER %0d",
+        relock.state_cycles[ST_AGC], relock.state_cycles[ST_FLL], relock.estimates,
+        relock.fll_entries, relock.handoffs, relock.state_cycles[ST_PLL_ACQ],
+        relock.state_cycles[ST_TRACK], relock.state_cycles[ST_HOLDOVER]);
+  endfunction
+
   task automatic fade_bring_up(input real df, input real es_n0, input bit [31:0] hold_limit,
                                input int ref_sh = -1, input bit hold_fll = 1'b0);
     power_on_reset();
@@ -955,6 +992,7 @@
 
   task automatic test_fade();
     holdover_t hold;
+    relock_t relock;
     string summary, all;
     longint start, entered, stale_cycle, restart_cycle, lock_cycle, bound, limit, drift_blocks;
     bit [31:0] status, value, hold_limit;
@@ -1028,9 +1066,12 @@
     entered = cycle;
     wait_state(ST_AGC, hold_limit + 100, "holdover limit on the lasting drop");
     restart_cycle = cycle;
-    wait_state(ST_FLL, 20000, "AGC after the lasting drop");
-    wait_in_lock(80000 * 32 / LANES, "lock on the weaker signal");
+    watch_relock(20000 + 80000 * 32 / LANES, "lock on the weaker signal", relock);
     lock_cycle = cycle;
+    check(relock.state_cycles[ST_AGC] <= 20000
+          && relock.total - relock.state_cycles[ST_AGC] <= 80000 * 32 / LANES,
+          $sformatf("lasting drop: relock took %0d clocks in AGC and %0d after it",
+                    relock.state_cycles[ST_AGC], relock.total - relock.state_cycles[ST_AGC]));
     check(enable_reg == enable_before && enable_reg, "ENABLE changed during the lasting drop");
     tick(300);
     count_window(2048);
@@ -1038,8 +1079,9 @@
     check(scoreboard.bit_errors <= bound && scoreboard.bits_checked > 0,
           $sformatf("lasting drop: %0d bit errors in %0d bits, bound %0d", scoreboard.bit_errors,
                     scoreboard.bits_checked, bound));
-    all = {all, $sformatf("; lasting 6 dB drop at 10 dB: holdover ended by the limit after %0d slots, lock on the weaker signal %0d blocks after the AGC restart",
-                          restart_cycle - entered, lock_cycle - restart_cycle)};
+    all = {all, $sformatf("; lasting 6 dB drop at 10 dB: holdover ended by the limit after %0d slots, lock on the weaker signal %0d blocks after the AGC restart (%s)",
+                          restart_cycle - entered, lock_cycle - restart_cycle,
+                          relock_summary(relock))};
     figures = all;
   endtask
 
