@@ -572,15 +572,16 @@ The lock flag that block n sees at edge 7 is the register value in that cycle. B
 
 Lock and slip detectors (edge 8, valid slots only, all held in holdover, 28 bits
 signed). At every edge at which the sequencer's clear register (``pll_lock_clear``) is
-high, LA, LB, SR, SI, the lock flag and the slip arm are cleared instead, whether the
-slot is valid or not, and no lock-lost event is raised for it. The pending slip flag is
-not cleared.
+high, LA, LB, SR, SI, the update count F, the lock flag and the slip arm are cleared
+instead, whether the slot is valid or not, and no lock-lost event is raised for it. The
+pending slip flag is not cleared.
 
 * ``LA <= LA + (((A << 8) - LA) >>> LOCK_SH)``, likewise ``LB`` from B;
 * ``SR <= SR + (((A << 8) - SR) >>> SLIP_SH)``, likewise ``SI`` from C;
-* while clear, the lock flag is set when ``LB > 0`` and ``256 LA >= LOCK_ON LB``, and
-  while set it is cleared when ``256 LA < LOCK_OFF LB``, both with the LA and LB of
-  before this update;
+* ``F <= F + 1``, 16 bits unsigned, holding at 65,535;
+* while clear, the lock flag is set when ``F >= 2^LOCK_SH``, ``LB > 0`` and
+  ``256 LA >= LOCK_ON LB``, and while set it is cleared when ``256 LA < LOCK_OFF LB``,
+  all with the F, LA and LB of before this update;
 * a crossing is an update in which the new SR is negative and SI changes sign, positive
   from SI >= 0 to SI < 0 (the phase error grew through pi/2) and negative the other way;
 * while the lock flag is clear (before this update) the slip arm is cleared;
@@ -595,6 +596,16 @@ A slip is therefore counted only once the averaged y^2 vector has turned through
 negative real axis and come out into the right half-plane beyond it. A vector that
 wavers on the negative axis arms and disarms without counting, and a slip is reported
 a few blocks after the crossing, when SR turns positive again.
+
+The lock flag can rise no earlier than the update after the 2^LOCK_SH-th one since the
+clear (257 valid blocks at the reset LOCK_SH of 8). LA and LB start from 0, so right after
+a clear their ratio is that of the first few blocks alone, and a loop that is still
+pulling in passes LOCK_ON whenever its phase happens to lie near 0 or pi. The flag then
+drops again within a few hundred blocks and the decoded bits are erased. Without the
+count, the fade test over seeds 11 to 30 (``make sim TEST=fade ESN0_DB=6 SEED=s``, with
+and without ``LANES=8``) failed in 6 of 20 runs at 32 lanes and in 11 of 20 at 8 lanes,
+every one of them on such a lock after an FLL hand-off. It is more frequent at 8 lanes
+because a block there holds a quarter of the symbols.
 
 A slip sets a pending flag that goes out in the status of the next valid slot to pass
 edge 7 after it, and the flag is consumed there. If the output buffer then drops that

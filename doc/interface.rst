@@ -222,6 +222,8 @@ settles near ``cos(2 phi) rho / (1 + rho)`` in lock, because the AGC sets the to
 of signal and noise to one (rho is Es/N0). The reset thresholds (0.5 and 0.25) gain lock
 from about +1 dB up and hold it down to about -3 dB. For lower Es/N0 firmware programs
 them for the operating point, and the tests use 0.6 and 0.3 of ``rho / (1 + rho)``.
+After every start or restart of acquisition the lock flag rises no earlier than
+2^LOCK_SH + 1 valid blocks on (257 at reset), so a nonzero ACQ_TIMEOUT must be larger.
 
 Every address that is not in the table is unmapped. DEPTH and HYST are in the units of
 AGC_TARGET (log2 power with 6 fraction bits), so 6 dB is 128 and 1 dB is 21. The FLL

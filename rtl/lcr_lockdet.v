@@ -38,6 +38,7 @@ module lcr_lockdet (
 
   localparam integer ACC_W = LCR_LOCK_ACC_W;
   localparam integer LEVEL_W = ACC_W + 9;
+  localparam integer FILL_W = LCR_LOCK_FILL_W;
 
   // active copies of LOCK_CFG
   wire [3:0] lock_sh;
@@ -64,6 +65,22 @@ module lcr_lockdet (
       .used  ({lock_sh, slip_sh, lock_on, lock_off})
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // No lock until the averages hold 2^LOCK_SH blocks. Right after a clear LA / LB is the
+  // ratio of a few blocks, which a loop still pulling in passes by chance.
+  reg [FILL_W-1:0] dec_lock_fill;
+  wire [FILL_W:0] fill_need = {{FILL_W{1'b0}}, 1'b1} << lock_sh;
+  wire lock_filled = {1'b0, dec_lock_fill} >= fill_need;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_lock_fill <= {FILL_W{1'b0}};
+    end else if (pll_lock_clear) begin
+      dec_lock_fill <= {FILL_W{1'b0}};
+    end else if (dec_valid_s7 && !pll_hold && !(&dec_lock_fill)) begin
+      dec_lock_fill <= dec_lock_fill + 1'b1;
+    end
+  end
 
   // exponential average, acc + ((target - acc) >>> shift)
   // The new value lies between acc and target, so it needs no saturation.
@@ -105,7 +122,7 @@ module lcr_lockdet (
   wire signed [LEVEL_W-1:0] off_level = $signed({{(LEVEL_W - 8) {1'b0}}, lock_off}) * lb_wide;
 
   wire lb_positive = !dec_lb[ACC_W-1] && (|dec_lb);
-  wire lock_set = lb_positive && (la_level >= on_level);
+  wire lock_set = lock_filled && lb_positive && (la_level >= on_level);
   wire lock_keep = la_level >= off_level;
   wire locked_next = dec_locked ? lock_keep : lock_set;
 

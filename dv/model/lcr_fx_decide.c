@@ -102,6 +102,7 @@ static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
 
     if (fx->cur.pll.lock_clear) {
         dec->la = dec->lb = dec->sr = dec->si = 0;
+        dec->lock_fill = 0;
         dec->locked = 0;
         return;
     }
@@ -112,11 +113,14 @@ static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
     dec->lb = average(cur->lb, cur->sum_b * 256, lock_sh);
     dec->sr = average(cur->sr, cur->sum_a * 256, slip_sh);
     dec->si = average(cur->si, cur->sum_c * 256, slip_sh);
+    dec->lock_fill = cur->lock_fill < LCR_FX_LOCK_FILL_MAX ? cur->lock_fill + 1 : cur->lock_fill;
 
+    /* no lock until the averages hold 2^LOCK_SH blocks */
     if (cur->locked)
         dec->locked = !(256 * cur->la < lock_off * cur->lb);
     else
-        dec->locked = cur->lb > 0 && 256 * cur->la >= lock_on * cur->lb;
+        dec->locked = cur->lock_fill >= (1u << lock_sh) && cur->lb > 0 &&
+                      256 * cur->la >= lock_on * cur->lb;
     dec->lock_gained = !cur->locked && dec->locked;
     dec->lock_lost = cur->locked && !dec->locked;
 

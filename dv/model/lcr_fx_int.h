@@ -72,6 +72,7 @@ extern "C" {
 #define LCR_FX_OBUF_DEPTH 8
 #define LCR_FX_COMMIT_CLOCKS 8
 #define LCR_FX_DELTA_HISTORY 5
+#define LCR_FX_LOCK_FILL_MAX 0xFFFFu
 
 #define LCR_FX_DQ_DEPTH 8
 #define LCR_FX_EPH_FRAC 20
@@ -303,6 +304,7 @@ typedef struct {
     int64_t lb;
     int64_t sr;
     int64_t si;
+    uint32_t lock_fill;                 /* updates since the clear, saturating */
     int locked;
     int lock_gained;
     int lock_lost;

@@ -624,7 +624,7 @@ static void test_slip(void)
         cycle();
     apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
     set_beat(40);
-    for (int n = 0; n < 40; n++)
+    for (int n = 0; n < 33000 && !fx->cur.dec.locked; n++)
         cycle();
     check("locked before the ramp", fx->cur.dec.locked, 1);
 
@@ -765,7 +765,12 @@ static void test_sequencer(void)
     for (n = 0; n < 400 && fx->cur.pll.state != LCR_FX_ST_PLL_ACQ; n++)
         cycle();
     check("reached PLL_ACQ", fx->cur.pll.state, LCR_FX_ST_PLL_ACQ);
-    for (n = 0; n < 20; n++)
+
+    /* the averages must hold 2^LOCK_SH = 256 blocks before lock */
+    for (n = 0; n < 250; n++)
+        cycle();
+    check("no lock before 256 updates", fx->cur.dec.locked, 0);
+    for (n = 0; n < 20 && !fx->cur.dec.locked; n++)
         cycle();
     check("locked in PLL_ACQ", fx->cur.dec.locked, 1);
 

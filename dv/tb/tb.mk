@@ -93,7 +93,7 @@ TB_KNOWN_FAIL := slips_10
 TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
   lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
   lanes8_acquire_4 lanes8_doppler_1 lanes8_handoff_1 lanes8_clamp_1 lanes8_fade_11 \
-  lanes8_pijump_1 lanes8_misc_1 lanes8_modes_1 lanes8_nco_1
+  lanes8_fade_13 lanes8_pijump_1 lanes8_misc_1 lanes8_modes_1 lanes8_nco_1
 TB_RUN_lanes8_smoke_1 := TEST=smoke SEED=1 NSYM=131072 LANES=8
 TB_RUN_lanes8_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1 LANES=8
 TB_RUN_lanes8_latency_1 := TEST=latency SEED=1 NSYM=160000 LANES=8
@@ -108,6 +108,9 @@ TB_RUN_lanes8_doppler_1 := TEST=doppler SEED=1 LANES=8
 TB_RUN_lanes8_handoff_1 := TEST=handoff SEED=1 LANES=8
 TB_RUN_lanes8_clamp_1 := TEST=clamp SEED=1 LANES=8
 TB_RUN_lanes8_fade_11 := TEST=fade SEED=11 ESN0_DB=6 LANES=8
+# Seed 13 gains lock 3 blocks into PLL_ACQ after the lasting drop, and loses it again, when
+# the lock flag may rise before the lock averages hold 2^LOCK_SH blocks.
+TB_RUN_lanes8_fade_13 := TEST=fade SEED=13 ESN0_DB=6 LANES=8
 TB_RUN_lanes8_pijump_1 := TEST=pijump SEED=1 LANES=8
 TB_RUN_lanes8_misc_1 := TEST=misc SEED=1 LANES=8
 TB_RUN_lanes8_modes_1 := TEST=modes SEED=1 LANES=8

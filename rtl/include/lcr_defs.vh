@@ -53,6 +53,7 @@ localparam integer LCR_SOFT_W = 4;
 localparam integer LCR_POWER_W = 14;        // lock detector term I^2+Q^2, unsigned, LSB 2^-6
 localparam integer LCR_CROSS_W = 15;        // lock detector term I Q, LSB 2^-5
 localparam integer LCR_LOCK_ACC_W = 28;
+localparam integer LCR_LOCK_FILL_W = 16;    // updates since the clear, saturating
 
 // output beat: 32 decoded bits, 32 soft values; tuser: erasures and status
 localparam integer LCR_TU_LOCKED = 0;
