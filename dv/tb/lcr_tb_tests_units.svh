@@ -883,18 +883,27 @@
     longint state_cycles[6];
     longint total;
     int estimates;
+    int estimates_within;
+    real estimate_square_sum;
     int handoffs;
     int fll_entries;
   } relock_t;
 
   task automatic watch_relock(input longint limit, input string why, output relock_t relock);
     int previous;
+    real estimate;
+    real threshold = real'(lcr_tb_reg_reset(int'(R_FLL_THRESH)));
     relock = '{default: 0};
     previous = int'(dut.pll_state);
     while (!(dut.dec_locked === 1'b1 && (int'(dut.pll_state) == ST_PLL_ACQ
              || int'(dut.pll_state) == ST_TRACK))) begin
       relock.state_cycles[int'(dut.pll_state) % 6]++;
-      if (dut.fll_update === 1'b1) relock.estimates++;
+      if (dut.fll_update === 1'b1) begin
+        estimate = real'($signed(dut.fll_estimate));
+        relock.estimates++;
+        relock.estimate_square_sum += estimate * estimate;
+        if (magnitude(estimate) < threshold) relock.estimates_within++;
+      end
       if (dut.pll_handoff_ack === 1'b1) relock.handoffs++;
       tick();
       if (int'(dut.pll_state) == ST_FLL && previous != ST_FLL) relock.fll_entries++;
@@ -907,12 +916,16 @@
     end
   endtask
 
+  // relock figures, with the FLL estimates as rms in cycles per symbol
   function automatic string relock_summary(relock_t relock);
+    real rms = relock.estimates > 0 ?
+        $sqrt(relock.estimate_square_sum / relock.estimates) / 4294967296.0 : 0.0;
     return $sformatf(
-        "AGC %0d, FLL %0d with %0d estimates, %0d FLL entries and %0d hand-offs, PLL_ACQ %0d, TRACK %0d, HOLDOVER %0d",
-        relock.state_cycles[ST_AGC], relock.state_cycles[ST_FLL], relock.estimates,
-        relock.fll_entries, relock.handoffs, relock.state_cycles[ST_PLL_ACQ],
-        relock.state_cycles[ST_TRACK], relock.state_cycles[ST_HOLDOVER]);
+        "AGC %0d, FLL %0d with %0d estimates (rms %.2e, %0d within FLL_THRESH), %0d FLL entries and %0d hand-offs, PLL_ACQ %0d, TRACK %0d, HOLDOVER %0d",
+        relock.state_cycles[ST_AGC], relock.state_cycles[ST_FLL], relock.estimates, rms,
+        relock.estimates_within, relock.fll_entries, relock.handoffs,
+        relock.state_cycles[ST_PLL_ACQ], relock.state_cycles[ST_TRACK],
+        relock.state_cycles[ST_HOLDOVER]);
   endfunction
 
   task automatic fade_bring_up(input real df, input real es_n0, input bit [31:0] hold_limit,
