@@ -542,6 +542,37 @@ kept. The FLL's
 coherence gate keeps it from acting on noise. The limit never starts the FLL while the
 fade is still held. STALE clears when lock is gained.
 
+The relock after the holdover limit is paced by the FLL hand-off. The FLL starts again
+from the frequency that holdover kept and hands off once HANDOFF_N (2) estimates in a row
+fall within FLL_THRESH (3.26e-4 cycles per symbol). At 2.4 dB, which is what the lasting
+6 dB drop of the fade test leaves, a window of 2^14 symbols gives estimates that spread
+by about 1.7e-3 cycles per symbol rms, five times the threshold. Only about one estimate
+in six falls within it, so two in a row take some 45 windows on average, and the count
+is nearly geometric, which makes its spread as wide as its mean. The AGC and PLL_ACQ add
+little. We count the windows in symbols, so at 8 lanes a window takes four times as many
+blocks (2,074 against 538, solve and guard included) and the relock takes about as many
+symbols as at 32 lanes.
+
+The table gives the lasting drop over seeds 11 to 30, from
+``make sim TEST=fade ESN0_DB=6 SEED=s`` with and without ``LANES=8``. Times are in blocks
+from the AGC restart to lock. At 8 lanes seed 30 had no lock within the test's wait of
+340,000 clocks and is left out of the means.
+
+=====  ======  ======  ==========  ===  ======  =========  =======
+lanes  mean    median  mean        AGC  FLL     estimates  PLL_ACQ
+       blocks  blocks  symbols
+=====  ======  ======  ==========  ===  ======  =========  =======
+32     27,535  22,283  881,000     68   26,918  50.9       549
+8      77,614  44,220  621,000     69   75,653  37.2       1,893
+=====  ======  ======  ==========  ===  ======  =========  =======
+
+The estimates spread by 1.73e-3 cycles per symbol rms at 32 lanes and 1.69e-3 at 8, and
+15 % and 16 % of them fell within the threshold. Seed 11 relocks after 4,232 blocks at
+32 lanes and 130,562 at 8 lanes, because it hands off after 8 estimates at 32 lanes and
+after 63 at 8. The lane count accounts for a factor of 4 of such a gap and the spread
+between seeds for the rest. The same spread sends a run past the test's wait of
+2.56 million symbols now and then (seed 20 at 32 lanes, seeds 21 and 30 at 8 lanes).
+
 A fade in AGC or IDLE has no effect, because the reference is not yet valid.
 
 lcr_decide
@@ -604,8 +635,8 @@ pulling in passes LOCK_ON whenever its phase happens to lie near 0 or pi. The fl
 drops again within a few hundred blocks and the decoded bits are erased. Without the
 count, the fade test over seeds 11 to 30 (``make sim TEST=fade ESN0_DB=6 SEED=s``, with
 and without ``LANES=8``) failed in 6 of 20 runs at 32 lanes and in 11 of 20 at 8 lanes,
-every one of them on such a lock after an FLL hand-off. It is more frequent at 8 lanes
-because a block there holds a quarter of the symbols.
+every one of them on such a lock after an FLL hand-off. With the count, one run at
+32 lanes and two at 8 lanes fail, each on the test's wait for the FLL hand-off.
 
 A slip sets a pending flag that goes out in the status of the next valid slot to pass
 edge 7 after it, and the flag is consumed there. If the output buffer then drops that
