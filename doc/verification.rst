@@ -84,7 +84,8 @@ misc         resets in FLL, PLL_ACQ and HOLDOVER with an access     reset rules
 modes        register walk, gears forced in mid-stream (GEAR 3      cover points
              acting as the automatic gear), the linear detector,
              reacquire and a fade in PLL_ACQ, a positive and a
-             negative slip counted and flagged
+             negative slip counted and flagged, a lock loss and
+             the return to FLL after UNLOCK_N slots
 slips        natural slips at -10 dB and BLT 0.001 with the reset   3
              slip settings, counted from the carrier phase (with
              direction) and from the decoded bits, against the

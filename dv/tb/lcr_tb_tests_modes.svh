@@ -440,7 +440,9 @@
     int rw_count, ro_count, unmapped_count, kp, ki, comp;
     longint done, skip_cycle, entered, left, block, bound;
     bit [31:0] fll_before, value, status, fades0, fades1, loss0, loss1;
-    bit [31:0] timeout;
+    bit [31:0] timeout, unlock_n;
+    longint lost_cycle, limit, unlock_clocks;
+    int unlock_state;
     holdover_t hold;
     string summary, slips;
 
@@ -572,12 +574,37 @@
     slip_case(-0.4, summary);
     slips = {slips, ", ", summary};
 
+    // Lock lost to thresholds that no block reaches. The sequencer sees the flag fall at
+    // the next step, so the UNLOCK_N-th unlocked step enters FLL UNLOCK_N clocks later.
+    tick(200);
+    unlock_n = lcr_tb_reg_reset(int'(R_UNLOCK_N));
+    read(R_CNT_LOCK_LOSS, loss0);
+    write(R_LOCK_CFG, field_put(field_put(lcr_tb_reg_reset(int'(R_LOCK_CFG)), F_LOCK_ON, 255),
+                                F_LOCK_OFF, 255));
+    command(F_CMD_COMMIT);
+    lost_cycle = -1;
+    limit = cycle + 2000;
+    while (int'(dut.pll_state) != ST_FLL && cycle < limit) begin
+      if (dut.dec_lock_lost === 1'b1 && lost_cycle < 0) lost_cycle = cycle;
+      tick();
+    end
+    unlock_clocks = cycle - lost_cycle;
+    unlock_state = int'(dut.pll_state);
+    read(R_CNT_LOCK_LOSS, loss1);
+    check(lost_cycle >= 0 && unlock_state == ST_FLL && unlock_clocks == longint'(unlock_n)
+          && loss1 == loss0 + 1,
+          $sformatf("LOCK_OFF 255: %0d lock losses, state %s %0d clocks after the loss, UNLOCK_N %0d",
+                    loss1 - loss0, state_name(unlock_state), unlock_clocks, unlock_n));
+    write(R_LOCK_CFG, lcr_tb_reg_reset(int'(R_LOCK_CFG)));
+    commit();
+
     check(loop_mismatches == 0, $sformatf("%0d loop steps off the reference", loop_mismatches));
     check(commits_distinct == commits_applied && commits_applied >= 4,
           $sformatf("%0d of %0d loop commits changed the step of block B", commits_distinct,
                     commits_applied));
     figures = $sformatf(
-        "register walk over %0d RW, %0d RO and %0d unmapped words; REACQUIRE, a gap and ACQ_TIMEOUT %0d in PLL_ACQ each back to FLL; fade in PLL_ACQ held %0d blocks and back to PLL_ACQ; GEAR 2 in PLL_ACQ, GEAR 1 and GEAR 3 in TRACK and the linear detector (COMP_M %0d) each from block B, %0d bit errors in %0d bits with it (bound %0d); %s; %0d loop steps equal to the step reference",
+        "register walk over %0d RW, %0d RO and %0d unmapped words; REACQUIRE, a gap and ACQ_TIMEOUT %0d in PLL_ACQ each back to FLL; fade in PLL_ACQ held %0d blocks and back to PLL_ACQ; GEAR 2 in PLL_ACQ, GEAR 1 and GEAR 3 in TRACK and the linear detector (COMP_M %0d) each from block B, %0d bit errors in %0d bits with it (bound %0d); %s; lock lost with LOCK_OFF 255 and FLL %0d clocks later (UNLOCK_N %0d); %0d loop steps equal to the step reference",
         rw_count, ro_count, unmapped_count, timeout, hold.left - hold.entered, comp,
-        scoreboard.bit_errors, scoreboard.bits_checked, bound, slips, loop_steps_checked);
+        scoreboard.bit_errors, scoreboard.bits_checked, bound, slips, unlock_clocks, unlock_n,
+        loop_steps_checked);
   endtask

@@ -44,9 +44,9 @@ TB_COMMAND = $(if $(XINIT),\
 #     Es/N0, lock losses counted exactly;
 #   pijump: at 20 dB the coherent DBPSK rate is below 1e-40, so over 2^17 bits any error
 #     besides the jump's own is a fault;
-#   modes: the exits from PLL_ACQ, forced gears, the linear detector and a slip each way,
-#     with every loop step recomputed from the rotated samples, and a walk of every
-#     register, all exact to the edge;
+#   modes: the exits from PLL_ACQ, forced gears, the linear detector, a slip each way and
+#     a lock loss, with every loop step recomputed from the rotated samples, and a walk of
+#     every register, all exact to the edge;
 #   nco: directed, lane phases of valid slots put exactly on 2^21 - 1 and 2^21 modulo
 #     2^22, where one phase LSB moves the table index, at least 8 of them;
 #   slips: natural slips at -10 dB and BLT 0.001 with the reset slip settings, where the
