@@ -542,6 +542,37 @@ kept. The FLL's
 coherence gate keeps it from acting on noise. The limit never starts the FLL while the
 fade is still held. STALE clears when lock is gained.
 
+The relock after the holdover limit is paced by the FLL hand-off. The FLL starts again
+from the frequency that holdover kept and hands off once HANDOFF_N (2) estimates in a row
+fall within FLL_THRESH (3.26e-4 cycles per symbol). At 2.4 dB, which is what the lasting
+6 dB drop of the fade test leaves, a window of 2^14 symbols gives estimates that spread
+by about 1.7e-3 cycles per symbol rms, five times the threshold. Only about one estimate
+in six falls within it, so two in a row take some 45 windows on average, and the count
+is nearly geometric, which makes its spread as wide as its mean. The AGC and PLL_ACQ add
+little. We count the windows in symbols, so at 8 lanes a window takes four times as many
+blocks (2,074 against 538, solve and guard included) and the relock takes about as many
+symbols as at 32 lanes.
+
+The table gives the lasting drop over seeds 11 to 30, from
+``make sim TEST=fade ESN0_DB=6 SEED=s`` with and without ``LANES=8``. Times are in blocks
+from the AGC restart to lock. At 8 lanes seed 30 had no lock within the test's wait of
+340,000 clocks and is left out of the means.
+
+=====  ======  ======  ==========  ===  ======  =========  =======
+lanes  mean    median  mean        AGC  FLL     estimates  PLL_ACQ
+       blocks  blocks  symbols
+=====  ======  ======  ==========  ===  ======  =========  =======
+32     27,535  22,283  881,000     68   26,918  50.9       549
+8      77,614  44,220  621,000     69   75,653  37.2       1,893
+=====  ======  ======  ==========  ===  ======  =========  =======
+
+The estimates spread by 1.73e-3 cycles per symbol rms at 32 lanes and 1.69e-3 at 8, and
+15 % and 16 % of them fell within the threshold. Seed 11 relocks after 4,232 blocks at
+32 lanes and 130,562 at 8 lanes, because it hands off after 8 estimates at 32 lanes and
+after 63 at 8. The lane count accounts for a factor of 4 of such a gap and the spread
+between seeds for the rest. The same spread sends a run past the test's wait of
+2.56 million symbols now and then (seed 20 at 32 lanes, seeds 21 and 30 at 8 lanes).
+
 A fade in AGC or IDLE has no effect, because the reference is not yet valid.
 
 lcr_decide
@@ -572,15 +603,16 @@ The lock flag that block n sees at edge 7 is the register value in that cycle. B
 
 Lock and slip detectors (edge 8, valid slots only, all held in holdover, 28 bits
 signed). At every edge at which the sequencer's clear register (``pll_lock_clear``) is
-high, LA, LB, SR, SI, the lock flag and the slip arm are cleared instead, whether the
-slot is valid or not, and no lock-lost event is raised for it. The pending slip flag is
-not cleared.
+high, LA, LB, SR, SI, the update count F, the lock flag and the slip arm are cleared
+instead, whether the slot is valid or not, and no lock-lost event is raised for it. The
+pending slip flag is not cleared.
 
 * ``LA <= LA + (((A << 8) - LA) >>> LOCK_SH)``, likewise ``LB`` from B;
 * ``SR <= SR + (((A << 8) - SR) >>> SLIP_SH)``, likewise ``SI`` from C;
-* while clear, the lock flag is set when ``LB > 0`` and ``256 LA >= LOCK_ON LB``, and
-  while set it is cleared when ``256 LA < LOCK_OFF LB``, both with the LA and LB of
-  before this update;
+* ``F <= F + 1``, 16 bits unsigned, holding at 65,535;
+* while clear, the lock flag is set when ``F >= 2^LOCK_SH``, ``LB > 0`` and
+  ``256 LA >= LOCK_ON LB``, and while set it is cleared when ``256 LA < LOCK_OFF LB``,
+  all with the F, LA and LB of before this update;
 * a crossing is an update in which the new SR is negative and SI changes sign, positive
   from SI >= 0 to SI < 0 (the phase error grew through pi/2) and negative the other way;
 * while not armed, a crossing arms the detector with its direction if the lock flag
@@ -605,6 +637,16 @@ The estimator counts turns of the loop's own phase error that the average can fo
 A step of the carrier phase by pi leaves y^2 unchanged, so it costs one decoded bit and
 counts nothing (the pijump test shows this). A slip that completes in fewer blocks than
 the average needs to follow it, about 2^SLIP_SH, can also pass without a crossing.
+
+The lock flag can rise no earlier than the update after the 2^LOCK_SH-th one since the
+clear (257 valid blocks at the reset LOCK_SH of 8). LA and LB start from 0, so right after
+a clear their ratio is that of the first few blocks alone, and a loop that is still
+pulling in passes LOCK_ON whenever its phase happens to lie near 0 or pi. The flag then
+drops again within a few hundred blocks and the decoded bits are erased. Without the
+count, the fade test over seeds 11 to 30 (``make sim TEST=fade ESN0_DB=6 SEED=s``, with
+and without ``LANES=8``) failed in 6 of 20 runs at 32 lanes and in 11 of 20 at 8 lanes,
+every one of them on such a lock after an FLL hand-off. With the count, one run at
+32 lanes and two at 8 lanes fail, each on the test's wait for the FLL hand-off.
 
 A slip sets a pending flag that goes out in the status of the next valid slot to pass
 edge 7 after it, and the flag is consumed there. If the output buffer then drops that

@@ -623,7 +623,7 @@ static void slip_start(uint32_t lock_cfg)
         cycle();
     apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
     set_beat(40);
-    for (int n = 0; n < 40; n++)
+    for (int n = 0; n < 33000 && !fx->cur.dec.locked; n++)
         cycle();
     check("locked before the slip test", fx->cur.dec.locked, 1);
     slip_pos = slip_neg = slip_unmarked = slip_crossings = 0;
@@ -870,7 +870,12 @@ static void test_sequencer(void)
     for (n = 0; n < 400 && fx->cur.pll.state != LCR_FX_ST_PLL_ACQ; n++)
         cycle();
     check("reached PLL_ACQ", fx->cur.pll.state, LCR_FX_ST_PLL_ACQ);
-    for (n = 0; n < 20; n++)
+
+    /* the averages must hold 2^LOCK_SH = 256 blocks before lock */
+    for (n = 0; n < 250; n++)
+        cycle();
+    check("no lock before 256 updates", fx->cur.dec.locked, 0);
+    for (n = 0; n < 20 && !fx->cur.dec.locked; n++)
         cycle();
     check("locked in PLL_ACQ", fx->cur.dec.locked, 1);
 
