@@ -34,8 +34,18 @@ close $out
 
 report_design_area >> $path
 
+# earliest register clock at the fast corner, the launch that unit.sdc assumes
+with_output_to_variable latency_text { report_clock_latency -corner fast -digits 3 }
+set latencies {}
+foreach {line latency} [regexp -all -inline -line {^\s*(-?[\d.]+)\s+-?[\d.]+\s+latency$} $latency_text] {
+  lappend latencies $latency
+}
+
 # worst slack per corner
 set out [open $path a]
+if {[llength $latencies]} {
+  puts $out "latency fast [tcl::mathfunc::min {*}$latencies]"
+}
 foreach corner {slow fast} {
   foreach {check delay} {setup max hold min} {
     set ends [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1 -sort_by_slack]

@@ -5,11 +5,15 @@ LAYOUT_UNITS := lcr_ingress lcr_agc lcr_doppler lcr_nco_rot lcr_fll lcr_pll lcr_
 LAYOUT_LANES := 8
 LAYOUT_CORES ?= 2
 LAYOUT_BUILD := $(BUILD)/pnr
-LAYOUT_SDC := syn/layout/unit.sdc
 LAYOUT_CONFIG := syn/layout/config.mk
 # lcr_csr has no lane parameter
 layout_lanes = $(if $(filter lcr_csr,$(1)),-,$(LAYOUT_LANES))
 LAYOUT_FLOW_RESULTS = $(LAYOUT_BUILD)/$(1)/flow/results/ihp-sg13g2/$(1)/base
+
+# The unit SDC sources lcr.sdc from LAYOUT_SDC_DIR. Synthesis lets an SDC read only below
+# its own folder, and the flow reads a copy of it, so both files are copied to one folder.
+LAYOUT_SDC := $(LAYOUT_BUILD)/sdc/unit.sdc
+export LAYOUT_SDC_DIR := $(abspath $(dir $(LAYOUT_SDC)))
 
 # proof budgets in seconds, RTL to synthesized netlist per unit, then to the routed one
 EQUIV_BUDGET_lcr_ingress := 600
@@ -47,6 +51,10 @@ pnr: $(foreach unit,$(LAYOUT_ORDER),$(LAYOUT_BUILD)/$(unit)/flow/done) \
 
 pnr-synth: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/syn/netlist.v)
 pnr-layout: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/flow/done)
+
+$(LAYOUT_SDC): syn/layout/unit.sdc syn/lcr.sdc
+	@mkdir -p $(@D)
+	cp $^ $(@D)
 
 # synthesis without register copies, kept modules first, then the top with them as boxes
 $(LAYOUT_BUILD)/%/syn/netlist.v: $(LAYOUT_RTL) $(LAYOUT_SDC) tools/synth_layout.tcl

@@ -1,25 +1,36 @@
-# looper-CR unit layout constraints, 96 MHz, clock as in syn/lcr.sdc
-set clk_period 10.42
-create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 0.25 [get_clocks clk]
+# looper-CR unit layout constraints
+# Clock, uncertainty, block port budgets and output load as in lcr.sdc. The flow reads a
+# copy of this file, so lcr.sdc is found through LAYOUT_SDC_DIR.
+source [file join $::env(LAYOUT_SDC_DIR) lcr.sdc]
+
+# The rst_n of a unit is the synchronized reset, not the block pin that lcr.sdc cuts, so
+# its recovery and removal are timed again. lcr.sdc warns that units have no pps port.
+unset_path_exceptions -from [get_ports rst_n]
 
 # Port budgets.
-# Ports of the block keep the 30 % of syn/lcr.sdc. Every other port connects to another
-# unit, and those signals are registers, so the net gets 2.0 ns from the clock edge to the
-# reader's pin: 1.5 ns from the clock pin to the driver's port and 0.5 ns of wire between
-# the units. The handoff acknowledge of lcr_pll is combinational, so its net is given up
-# to 5.0 ns inside lcr_pll and arrives at lcr_fll at 5.5 ns. On the early side the hold
-# check of a net between units is made once, at the reader, which takes the neighbour's
-# register to change 0.1 ns after the clock edge at the soonest. Outputs only have to
-# change after the edge.
+# Every port that is not a block port connects to another unit, and those signals are
+# registers, so the net gets 2.0 ns from the clock edge to the reader's pin: 1.5 ns from
+# the edge to the driver's port (its clock tree, clock to Q and an output buffer) and
+# 0.5 ns of wire between the units. The handoff acknowledge of lcr_pll is combinational,
+# so its net is given up to 5.0 ns inside lcr_pll and arrives at lcr_fll at 5.5 ns.
+# These budgets start at the ideal edge and so already hold the driver's clock latency,
+# while the timer credits the reader's own latency at capture.
+#
+# The driver of a unit input hangs on the same clock tree as the reader, but once the
+# tree is built the timer adds no clock latency to a port delay. The minimum delay
+# therefore holds that latency, taken as the earliest register clock pin of any unit at
+# the fast corner (0.145 ns in lcr_csr), plus the fastest clock to Q. Without it every
+# input was padded for a skew that one tree cannot have. The 0.25 ns uncertainty still
+# covers the skew it can have. Outputs only have to change after the edge, because the
+# hold check of a net between units is made once, at the reader.
+set unit_clock_latency_min 0.14
+set unit_clock_to_q_min 0.1
 set unit_in_max 2.0
 set unit_out_max [expr {$clk_period - 1.5}]
 set ack_out_max [expr {$clk_period - 5.0}]
 set ack_in_max 5.5
-set unit_in_min 0.1
+set unit_in_min [expr {$unit_clock_latency_min + $unit_clock_to_q_min}]
 set unit_out_min 0.0
-set block_max [expr {0.3 * $clk_period}]
-set block_min 0.2
 
 proc ports_except {ports skip} {
   foreach port $skip {
@@ -38,22 +49,10 @@ foreach pattern $block_patterns {
 }
 set ack_ports [get_ports -quiet pll_handoff_ack*]
 
-set block_inputs [ports_except [all_inputs] [ports_except [all_inputs] $block_ports]]
-set block_outputs [ports_except [all_outputs] [ports_except [all_outputs] $block_ports]]
 set unit_inputs [ports_except [all_inputs] [concat $block_ports $ack_ports [get_ports clk]]]
 set unit_outputs [ports_except [all_outputs] [concat $block_ports $ack_ports]]
 set ack_inputs [ports_except [all_inputs] [ports_except [all_inputs] $ack_ports]]
 set ack_outputs [ports_except [all_outputs] [ports_except [all_outputs] $ack_ports]]
-
-# block ports
-if {[llength $block_inputs]} {
-  set_input_delay -max $block_max -clock clk $block_inputs
-  set_input_delay -min $block_min -clock clk $block_inputs
-}
-if {[llength $block_outputs]} {
-  set_output_delay -max $block_max -clock clk $block_outputs
-  set_output_delay -min $block_min -clock clk $block_outputs
-}
 
 # registered ports between units, the synchronized reset among them
 if {[llength $unit_inputs]} {
@@ -74,5 +73,3 @@ if {[llength $ack_outputs]} {
   set_output_delay -max $ack_out_max -clock clk $ack_outputs
   set_output_delay -min $unit_out_min -clock clk $ack_outputs
 }
-
-set_load 0.01 [all_outputs]
