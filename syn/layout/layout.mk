@@ -15,6 +15,12 @@ LAYOUT_FLOW_RESULTS = $(LAYOUT_BUILD)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 LAYOUT_SDC := $(LAYOUT_BUILD)/sdc/unit.sdc
 export LAYOUT_SDC_DIR := $(abspath $(dir $(LAYOUT_SDC)))
 
+# A unit listed here is laid out as these modules, each a run of its own with its own
+# synthesis, layout, proofs and summary row. The unit's top must hold nothing but them.
+LAYOUT_PARTS_lcr_pll := lcr_pll_error lcr_pll_filter
+layout_runs = $(foreach unit,$(1),$(or $(LAYOUT_PARTS_$(unit)),$(unit)))
+layout_rows = $(foreach unit,$(1),$(or $(addprefix $(unit):,$(LAYOUT_PARTS_$(unit))),$(unit)))
+
 # proof budgets in seconds, RTL to synthesized netlist per unit, then to the routed one
 EQUIV_BUDGET_lcr_ingress := 600
 EQUIV_BUDGET_lcr_agc := 900
@@ -48,12 +54,12 @@ LAYOUT_RTL := $(shell sed -n 's/^\(rtl\/.*\.v\)$$/\1/p' $(RTL_F)) $(wildcard rtl
 # for its layout, so that waiting proofs do not hold make's jobs while layouts could run.
 LAYOUT_ORDER := lcr_pll lcr_nco_rot lcr_fll lcr_decide lcr_agc lcr_csr lcr_doppler lcr_ingress
 
-pnr: $(foreach unit,$(LAYOUT_ORDER),$(LAYOUT_BUILD)/$(unit)/flow/done) \
-  $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/equiv/rtl/parts $(LAYOUT_BUILD)/$(unit)/equiv/route/equiv.rc)
-	python3 tools/pnr_summary.py $(LAYOUT_BUILD) $(LAYOUT_UNITS)
+pnr: $(foreach run,$(call layout_runs,$(LAYOUT_ORDER)),$(LAYOUT_BUILD)/$(run)/flow/done) \
+  $(foreach run,$(call layout_runs,$(LAYOUT_UNITS)),$(LAYOUT_BUILD)/$(run)/equiv/rtl/parts $(LAYOUT_BUILD)/$(run)/equiv/route/equiv.rc)
+	python3 tools/pnr_summary.py $(LAYOUT_BUILD) $(call layout_rows,$(LAYOUT_UNITS))
 
-pnr-synth: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/syn/netlist.v)
-pnr-layout: $(foreach unit,$(LAYOUT_UNITS),$(LAYOUT_BUILD)/$(unit)/flow/done)
+pnr-synth: $(foreach run,$(call layout_runs,$(LAYOUT_UNITS)),$(LAYOUT_BUILD)/$(run)/syn/netlist.v)
+pnr-layout: $(foreach run,$(call layout_runs,$(LAYOUT_UNITS)),$(LAYOUT_BUILD)/$(run)/flow/done)
 
 $(LAYOUT_SDC): syn/layout/unit.sdc syn/lcr.sdc
 	@mkdir -p $(@D)
