@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Summarize the unit layouts and their equivalence checks, failing on any gap."""
+import json
 import re
 import sys
 from pathlib import Path
@@ -27,6 +28,7 @@ def layout_figures(flow, unit):
         "cells": r"^cells (\d+)$",
         "unrouted": r"^unrouted (\d+)$",
         "area": r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$",
+        "latency": r"^latency fast (-?[\d.]+)$",
     }
     for corner in ("slow", "fast"):
         for check in ("setup", "hold"):
@@ -41,6 +43,14 @@ def layout_figures(flow, unit):
         if len(found) != 1:
             raise ReportError(f"6_unit_figures.rpt: no single '{key}' line")
         figures[key] = found[0].groups()
+
+    # The cell limit is checked on the count of the flow's final report, which leaves out
+    # fill cells and keeps antenna diodes.
+    metrics = json.loads(read(logs / "6_report.json"))
+    final_cells = metrics.get("finish__design__instance__count__stdcell")
+    if not isinstance(final_cells, int):
+        raise ReportError("6_report.json has no standard cell count")
+    figures["cells"] = (final_cells,)
 
     route_log = read(logs / "5_2_route.log")
     counts = re.findall(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.", route_log)
@@ -70,16 +80,21 @@ def equiv_result(folder):
 
 def main():
     build = Path(sys.argv[1])
-    units = sys.argv[2:]
+    # a unit laid out in parts is given as unit:part, and each part is a run of its own
+    runs = {}
+    for word in sys.argv[2:]:
+        unit, _, part = word.partition(":")
+        runs[part or unit] = f"{unit}: {part}" if part else unit
+    units = list(runs)
     failed = set()
-    print(f"{'unit':<12} {'cells':>6} {'area um2':>9} {'util':>5} {'setup slow':>10} "
-          f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'unrouted':>8} {'drc':>4} "
-          f"{'layout':>7}")
+    print(f"{'unit':<24} {'cells':>6} {'area um2':>9} {'util':>5} {'setup slow':>10} "
+          f"{'hold slow':>9} {'setup fast':>10} {'hold fast':>9} {'clock fast':>10} "
+          f"{'unrouted':>8} {'drc':>4} {'layout':>7}")
     for unit in units:
         try:
             figures = layout_figures(build / unit / "flow", unit)
         except ReportError as error:
-            print(f"{unit:<12} FAIL: {error}")
+            print(f"{runs[unit]:<24} FAIL: {error}")
             failed.add(unit)
             continue
         cells = int(figures["cells"][0])
@@ -88,14 +103,19 @@ def main():
                   for corner in ("slow", "fast") for check in ("setup", "hold")]
         unrouted = int(figures["unrouted"][0])
         drc = int(figures["drc"][0])
-        print(f"{unit:<12} {cells:>6} {float(area):>9.0f} {util:>4}% {slacks[0]:>10.3f} "
-              f"{slacks[1]:>9.3f} {slacks[2]:>10.3f} {slacks[3]:>9.3f} {unrouted:>8} {drc:>4} "
-              f"{figures['seconds'][0]:>5} s")
-        if cells >= MAX_CELLS or min(slacks) < 0 or unrouted or drc:
+        latency = float(figures["latency"][0])
+        print(f"{runs[unit]:<24} {cells:>6} {float(area):>9.0f} {util:>4}% {slacks[0]:>10.3f} "
+              f"{slacks[1]:>9.3f} {slacks[2]:>10.3f} {slacks[3]:>9.3f} {latency:>10.3f} "
+              f"{unrouted:>8} {drc:>4} {figures['seconds'][0]:>5} s")
+        problems = [text for text, bad in (
+            (f"over {MAX_CELLS} cells", cells > MAX_CELLS), ("negative slack", min(slacks) < 0),
+            ("unrouted nets", unrouted), ("router DRC violations", drc)) if bad]
+        if problems:
+            print(f"{runs[unit]:<24} FAIL: {', '.join(problems)}")
             failed.add(unit)
 
     print()
-    print(f"{'unit':<12} {'step':<20} {'part':<16} {'result':<16} {'time':>7} {'budget':>7}")
+    print(f"{'unit':<24} {'step':<20} {'part':<16} {'result':<16} {'time':>7} {'budget':>7}")
     for unit in units:
         equiv = build / unit / "equiv"
         try:
@@ -103,7 +123,7 @@ def main():
             if not parts or parts[-1] != unit:
                 raise ReportError(f"{equiv / 'rtl' / 'parts'} does not end with the unit's top")
         except ReportError as error:
-            print(f"{unit:<12} {'RTL to synthesis':<20} FAIL: {error}")
+            print(f"{runs[unit]:<24} {'RTL to synthesis':<20} FAIL: {error}")
             failed.add(unit)
             parts = []
         proofs = [("RTL to synthesis", part, equiv / "rtl" / part) for part in parts]
@@ -112,11 +132,11 @@ def main():
             try:
                 rc, seconds, budget = equiv_result(folder)
             except ReportError as error:
-                print(f"{unit:<12} {step:<20} {part:<16} FAIL: {error}")
+                print(f"{runs[unit]:<24} {step:<20} {part:<16} FAIL: {error}")
                 failed.add(unit)
                 continue
             result = EQUIV_RESULTS.get(rc, f"exit {rc}")
-            print(f"{unit:<12} {step:<20} {part:<16} {result:<16} {seconds:>5} s {budget:>5} s")
+            print(f"{runs[unit]:<24} {step:<20} {part:<16} {result:<16} {seconds:>5} s {budget:>5} s")
             if rc != 0 or seconds > budget:
                 failed.add(unit)
 
