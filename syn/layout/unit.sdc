@@ -8,35 +8,46 @@ source [file join $::env(LAYOUT_SDC_DIR) lcr.sdc]
 unset_path_exceptions -from [get_ports rst_n]
 
 # Port budgets.
-# Every port that is not a block port connects to another unit, and those signals are
-# registers, so the net gets 2.0 ns from the clock edge to the reader's pin: 1.5 ns from
-# the edge to the driver's port (its clock tree, clock to Q and an output buffer) and
-# 0.5 ns of wire between the units. The handoff acknowledge of lcr_pll is combinational,
-# so its net is given up to 5.0 ns inside lcr_pll and arrives at lcr_fll at 5.5 ns.
-# These budgets start at the ideal edge and so already hold the driver's clock latency,
-# while the timer credits the reader's own latency at capture.
+# Every port that is not a block port connects to another unit or part, and most of those
+# signals are registers, so the net gets 2.0 ns from the clock edge to the reader's pin:
+# 1.5 ns from the edge to the driver's port (its clock tree, clock to Q and an output
+# buffer) and 0.5 ns of wire. The combinational nets below are given a time from the edge
+# at the driver's port instead, and reach the reader 0.5 ns later. These budgets start at
+# the ideal edge and so already hold the driver's clock latency, while the timer credits
+# the reader's own latency at capture.
 #
-# The driver of a unit input hangs on the same clock tree as the reader, but once the
-# tree is built the timer adds no clock latency to a port delay. The minimum delay
-# therefore holds that latency, taken as the earliest register clock pin of any unit at
-# the fast corner (0.145 ns in lcr_csr), plus the fastest clock to Q. Without it every
-# input was padded for a skew that one tree cannot have. The 0.25 ns uncertainty still
-# covers the skew it can have. Outputs only have to change after the edge, because the
-# hold check of a net between units is made once, at the reader.
+# The driver of an input hangs on the same clock tree as the reader, but once the tree is
+# built the timer adds no clock latency to a port delay. The minimum delay therefore
+# holds that latency, taken as the earliest register clock pin of any unit at the fast
+# corner and rounded down, plus the fastest clock to Q. Without it every input was
+# padded for a skew that one tree cannot have. The 0.25 ns uncertainty still covers the
+# skew it can have. Outputs only have to change after the edge, because the hold check of
+# a net between units is made once, at the reader.
 set unit_clock_latency_min 0.14
 set unit_clock_to_q_min 0.1
+set unit_wire 0.5
 set unit_in_max 2.0
-set unit_out_max [expr {$clk_period - 1.5}]
-set ack_out_max [expr {$clk_period - 5.0}]
-set ack_in_max 5.5
+set unit_out_max [expr {$clk_period - ($unit_in_max - $unit_wire)}]
 set unit_in_min [expr {$unit_clock_latency_min + $unit_clock_to_q_min}]
 set unit_out_min 0.0
+
+# Combinational nets: the handoff acknowledge of lcr_pll to lcr_fll, and the lane sum of
+# the sensitivity from lcr_pll_error into lcr_pll_comp of lcr_pll_filter. The lane adder
+# needs about 3.3 ns from the edge at the slow corner, and the compensation the rest.
+set handoff_budgets {
+  pll_handoff_ack* 5.0
+  pll_sens_total* 3.8
+}
 
 proc ports_except {ports skip} {
   foreach port $skip {
     set ports [lsearch -all -inline -not -exact $ports $port]
   }
   return $ports
+}
+
+proc ports_among {ports keep} {
+  return [ports_except $ports [ports_except $ports $keep]]
 }
 
 set block_patterns {s_axis_* m_axis_* psel* penable* pwrite* paddr* pwdata* pstrb* pprot*
@@ -47,14 +58,27 @@ foreach pattern $block_patterns {
     lappend block_ports $port
   }
 }
-set ack_ports [get_ports -quiet pll_handoff_ack*]
 
-set unit_inputs [ports_except [all_inputs] [concat $block_ports $ack_ports [get_ports clk]]]
-set unit_outputs [ports_except [all_outputs] [concat $block_ports $ack_ports]]
-set ack_inputs [ports_except [all_inputs] [ports_except [all_inputs] $ack_ports]]
-set ack_outputs [ports_except [all_outputs] [ports_except [all_outputs] $ack_ports]]
+# combinational nets between units or parts
+set handoff_ports {}
+foreach {pattern budget} $handoff_budgets {
+  set ports [get_ports -quiet $pattern]
+  set inputs [ports_among [all_inputs] $ports]
+  set outputs [ports_among [all_outputs] $ports]
+  if {[llength $inputs]} {
+    set_input_delay -max [expr {$budget + $unit_wire}] -clock clk $inputs
+    set_input_delay -min $unit_in_min -clock clk $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -max [expr {$clk_period - $budget}] -clock clk $outputs
+    set_output_delay -min $unit_out_min -clock clk $outputs
+  }
+  set handoff_ports [concat $handoff_ports $ports]
+}
 
 # registered ports between units, the synchronized reset among them
+set unit_inputs [ports_except [all_inputs] [concat $block_ports $handoff_ports [get_ports clk]]]
+set unit_outputs [ports_except [all_outputs] [concat $block_ports $handoff_ports]]
 if {[llength $unit_inputs]} {
   set_input_delay -max $unit_in_max -clock clk $unit_inputs
   set_input_delay -min $unit_in_min -clock clk $unit_inputs
@@ -62,14 +86,4 @@ if {[llength $unit_inputs]} {
 if {[llength $unit_outputs]} {
   set_output_delay -max $unit_out_max -clock clk $unit_outputs
   set_output_delay -min $unit_out_min -clock clk $unit_outputs
-}
-
-# combinational handoff acknowledge
-if {[llength $ack_inputs]} {
-  set_input_delay -max $ack_in_max -clock clk $ack_inputs
-  set_input_delay -min $unit_in_min -clock clk $ack_inputs
-}
-if {[llength $ack_outputs]} {
-  set_output_delay -max $ack_out_max -clock clk $ack_outputs
-  set_output_delay -min $unit_out_min -clock clk $ack_outputs
 }
