@@ -12,7 +12,7 @@ export SDC_FILE = $(LAYOUT_CONFIG_DIR)unit.sdc
 # both corners, setup and hold repaired with margin
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
-export SETUP_SLACK_MARGIN = 0.05
+export SETUP_SLACK_MARGIN = 0.1
 
 # floorplan
 export CORE_UTILIZATION = 35
