@@ -120,12 +120,23 @@ while the layout times and repairs the joined netlist as one. The flow then take
 unit from floorplan to a routed netlist at the slow (1.08 V, 125 C) and fast (1.32 V,
 -40 C) corners. The clock is the 10.42 ns of
 ``syn/lcr.sdc`` with its 0.25 ns uncertainty, which counts for hold as well. Repair aims
-at 0.05 ns of setup slack, because the extraction after routing reads a little slower
-than the estimates that repair works from, and at 0.2 ns of hold slack. Hold padding is
-the larger cost. Every unit port and every short path between registers needs about
-0.5 ns at the fast corner, which is more than the resizer's default limit of 20 % added
-cells allows, so ``syn/layout/post_cts.tcl`` repeats the hold repair after the clock
-tree without that limit.
+at 0.1 ns of setup slack, because the extraction after routing reads slower than the
+estimates that repair works from, and at 0.2 ns of hold slack. With an aim of 0.05 ns the
+loop recurrence of lcr_pll_filter (``u_loop/pll_dq_one`` to ``u_loop/pll_nu``) ended
+0.005 ns short at the slow corner in ``make -j2 pnr-layout``. Hold padding is
+the larger cost. Every short path between registers needs up to 0.5 ns at the fast
+corner, which is more than the resizer's default limit of 20 % added cells allows, so
+``syn/layout/post_cts.tcl`` repeats the hold repair after the clock tree without that
+limit.
+
+With its earlier RTL, lcr_pll took 44,065 cells as one layout run in ``make -j2
+pnr-layout``, over the limit of 40,000, so it is now laid out as its two halves,
+lcr_pll_error (the lane detectors and lane sums) and lcr_pll_filter (the loop filter,
+compensation and sequencer). ``LAYOUT_PARTS_lcr_pll`` in
+``syn/layout/layout.mk`` names them, and each is synthesized, laid out and proved as a
+run of its own under the same configuration and SDC. The top of lcr_pll only connects
+the two halves, so nothing is left out of layout. Every run, whole unit or half, must
+stay under 40,000 cells.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -133,48 +144,75 @@ Port budgets
 Signals between units are registers (the unit-boundary table of ``architecture.rst``),
 so a unit port is constrained for what really sits on the other side of it. Every
 inter-unit net gets 2.0 ns from the clock edge to the reader's pin, split as 1.5 ns from
-the driver's clock pin to its output port (clock tree, clock to Q and an output buffer)
-and 0.5 ns of wire across the block. The hold check of such a net is made once, at the
-reader, which assumes the neighbouring register can change 0.1 ns after the edge.
-Ports of the block itself keep the 30 % budget of ``syn/lcr.sdc``.
+the edge to the driver's output port (clock tree, clock to Q and an output buffer) and
+0.5 ns of wire across the block. Two nets are combinational, and each gets a time at the
+driver's port instead, again with 0.5 ns of wire to the reader. The unit SDC sources
+``syn/lcr.sdc`` for the clock, and ports of the block itself keep its 30 % budget.
 
-==========================  =========  =========  ===============================================
-port class                  max delay  min delay  reason
-==========================  =========  =========  ===============================================
-input from another unit     2.0 ns     0.1 ns     register plus 0.5 ns of wire, fastest clock to Q
-output to another unit      8.92 ns    0.0 ns     leaves 1.5 ns to the port, hold checked at reader
-``pll_handoff_ack`` out     5.42 ns    0.0 ns     combinational in lcr_pll, 5.0 ns to the port
-``pll_handoff_ack`` in      5.5 ns     0.1 ns     the same net at lcr_fll, after 0.5 ns of wire
-block port, in and out      3.126 ns   0.2 ns     as ``syn/lcr.sdc``
-==========================  =========  =========  ===============================================
+The hold check of an inter-unit net is made once, at the reader. The driving register
+sits on the same clock tree as the reader, so it cannot change before its own clock
+latency plus its clock to Q. After clock tree synthesis the timer adds the reader's
+propagated latency at capture but no latency to a port delay, so the minimum input delay
+has to carry the driver's latency itself. We take the earliest register clock of any
+unit at the fast corner, rounded down to 0.14 ns, plus 0.1 ns of clock to Q. The lowest
+figure is 0.156 ns, in lcr_csr (the results below). The summary prints that latency for
+every run, and a run below 0.14 ns means that the SDC has become optimistic for hold.
+The clock uncertainty still covers the skew between the two registers.
 
-The synchronized reset counts as an input from another unit, so recovery and removal
-are timed. There are no timing exceptions in the unit SDC.
+=======================  =========  =========  ===================================================
+port class               max delay  min delay  reason
+=======================  =========  =========  ===================================================
+input from another unit  2.0 ns     0.24 ns    register plus 0.5 ns of wire, driver's clock latency
+                                               and clock to Q
+output to another unit   8.92 ns    0.0 ns     leaves 1.5 ns to the port, hold checked at reader
+``pll_handoff_ack`` out  5.42 ns    0.0 ns     combinational in lcr_pll, 5.0 ns to the port
+``pll_handoff_ack`` in   5.5 ns     0.24 ns    the same net at lcr_fll
+``pll_sens_total`` out   6.62 ns    0.0 ns     lane sum of lcr_pll_error, 3.8 ns to the port
+``pll_sens_total`` in    4.3 ns     0.24 ns    the same net at lcr_pll_comp in lcr_pll_filter
+block port, in and out   3.126 ns   0.2 ns     as ``syn/lcr.sdc``
+=======================  =========  =========  ===================================================
+
+The sensitivity sum reaches the compensation of lcr_pll_filter without a register. Under
+the 1.5 ns of a registered port, its lane adder reached the port of lcr_pll_error about
+3.3 ns after the edge at the slow corner in ``make -j2 pnr-layout``, which leaves about
+6 ns for the compensation. The synchronized reset counts as an input from another unit, so
+recovery and removal are timed. ``syn/lcr.sdc`` cuts the block's ``rst_n``, and the unit
+SDC takes that exception back for the unit port of the same name. There are no other
+timing exceptions in the unit SDC.
 
 Results
 ~~~~~~~
 
-``make -j4 pnr`` gave the figures below on the release candidate. Cells exclude fillers
-and decaps, so they include the hold buffers, which are most of the growth over synthesis
-(lcr_ingress goes from 820 cells to about 2,000). Every net is routed and the router
-reports no DRC violation in any unit.
+``make -j2 pnr-layout LAYOUT_CORES=2`` gave the figures below. Cells are the standard
+cell count of the flow's final report, without fill and decap cells, so they include the
+hold buffers. Every net is routed and the router reports no DRC violation in any run.
+The column "clock" is the earliest register clock at the fast corner.
 
-=============  ======  ============  ===========  ==========  ==========  ==========  ==========
-unit           cells   area (um^2)   utilization  setup slow  hold slow   setup fast  hold fast
-=============  ======  ============  ===========  ==========  ==========  ==========  ==========
-lcr_ingress     2,042        32,545  63 %         +0.058 ns   +0.598 ns   +0.746 ns   +0.182 ns
-lcr_agc        14,022       172,332  41 %         +0.117 ns   +0.720 ns   +0.764 ns   +0.170 ns
-lcr_doppler     6,664       106,130  48 %         +0.121 ns   +0.712 ns   +0.766 ns   +0.176 ns
-lcr_nco_rot    24,584       268,890  39 %         +0.137 ns   +0.702 ns   +0.767 ns   +0.173 ns
-lcr_fll        23,836       264,759  38 %         +0.122 ns   +0.714 ns   +0.771 ns   +0.174 ns
-lcr_pll        44,064       494,498  39 %         +0.111 ns   +0.627 ns   +0.758 ns   +0.155 ns
-lcr_decide     11,707       147,090  41 %         +0.162 ns   +0.757 ns   +0.775 ns   +0.187 ns
-lcr_csr         6,831       100,775  50 %         +0.079 ns   +0.599 ns   +0.751 ns   +0.164 ns
-=============  ======  ============  ===========  ==========  ==========  ==========  ==========
+=========================  ======  ============  ===========  ==========  ==========  ==========  ==========  ========
+run                        cells   area (um^2)   utilization  setup slow  hold slow   setup fast  hold fast   clock
+=========================  ======  ============  ===========  ==========  ==========  ==========  ==========  ========
+lcr_ingress                 1,961        31,995  62 %         +0.079 ns   +0.588 ns   +0.754 ns   +0.174 ns   0.157 ns
+lcr_agc                    13,727       169,289  40 %         +0.136 ns   +0.519 ns   +0.769 ns   +0.165 ns   0.209 ns
+lcr_doppler                 6,551       103,729  47 %         +0.121 ns   +0.567 ns   +0.766 ns   +0.191 ns   0.174 ns
+lcr_nco_rot                24,423       266,394  38 %         +0.162 ns   +0.608 ns   +0.768 ns   +0.162 ns   0.203 ns
+lcr_fll                    23,675       262,950  38 %         +0.167 ns   +0.547 ns   +0.786 ns   +0.170 ns   0.217 ns
+lcr_pll: lcr_pll_error     13,389       147,933  39 %         +0.106 ns   +0.505 ns   +0.764 ns   +0.157 ns   0.197 ns
+lcr_pll: lcr_pll_filter    33,029       367,973  41 %         +0.057 ns   +0.500 ns   +0.778 ns   +0.164 ns   0.220 ns
+lcr_decide                 11,645       146,135  41 %         +0.161 ns   +0.567 ns   +0.775 ns   +0.174 ns   0.161 ns
+lcr_csr                     6,751        99,970  50 %         +0.104 ns   +0.572 ns   +0.763 ns   +0.165 ns   0.156 ns
+=========================  ======  ============  ===========  ==========  ==========  ==========  ==========  ========
 
-Timing is met in every unit with the parts apart. lcr_pll, however, is over the limit of
-40,000 cells for one layout run, so ``make pnr`` fails on it. This comes from the RTL
-rather than the split: the same RTL synthesized flat and laid out with the same settings
-took 42,152 cells (+0.113 ns setup at the slow corner, +0.159 ns hold at the fast one).
-Synthesis in parts adds about 1,900 cells to lcr_pll (39,661 against 37,539 before
-layout).
+Every run meets timing at both corners and stays under 40,000 cells. The two halves of
+lcr_pll take 46,418 cells together, against 44,065 for the earlier RTL of lcr_pll as one
+run. The tightest setup slack is in lcr_pll_filter, whose loop recurrence stays short of
+the repair aim.
+
+The driver's latency in the minimum input delay was measured on its own, with the same
+target and the earlier repair aim of 0.05 ns. It took 1 % to 2 % of the cells out of the
+units whose inputs come from other units, for example lcr_agc went from 14,022 to 13,820
+cells and lcr_fll from 23,836 to 23,682. Most of the remaining hold padding sits on short
+paths between registers, which need about 0.45 ns at the fast corner for the clock
+uncertainty and the repair margin. lcr_ingress kept its size then (2,043 cells against
+2,042, from 820 after synthesis), because its inputs are block ports that keep the
+0.2 ns of ``syn/lcr.sdc`` and most of its hold buffers lie on paths that start only at
+registers.
