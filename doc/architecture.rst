@@ -616,7 +616,8 @@ pending slip flag is not cleared.
 * a crossing is an update in which the new SR is negative and SI changes sign, positive
   from SI >= 0 to SI < 0 (the phase error grew through pi/2) and negative the other way;
 * while not armed, a crossing arms the detector with its direction if the lock flag
-  (before this update) is set;
+  (before this update) is set and the new SR lies well left of the origin,
+  ``-SR >= LB >>> 4`` with the LB of before this update;
 * while armed, a crossing disarms it, because the vector went back the way it came
   (the crossing that armed it left SI on the far side, so the next sign change is
   always the other way);
@@ -628,7 +629,11 @@ pending slip flag is not cleared.
 The arm and its direction reset to 0. A slip is counted only once the averaged y^2
 vector has turned through the negative real axis and come out into the right
 half-plane beyond it. A vector that wavers on the negative axis arms and disarms
-without counting. The slip is reported when SR turns positive again, which comes later
+without counting. LB is the average total power, which the AGC holds near its target, so
+the guard on arming is a fixed share of the input power. A short average that passes
+close to the origin, where noise decides the side on which it crosses, therefore arms
+nothing. At -5 dB the guard lies at about a quarter of the signal part of SR, and at
+-10 dB at about two thirds of it. The slip is reported when SR turns positive again, which comes later
 than the crossing by the time the average takes to follow the vector. The arm is
 kept when the lock flag drops during a slip, because the lock statistic dips while the
 phase error passes pi/2 and would otherwise lose the slip it is meant to report.

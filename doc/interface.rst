@@ -181,7 +181,7 @@ address     register               access  S     reset         fields
 0x040       UNLOCK_N               RW      S     0x00000100    [15:0] unlocked slots before reacquiring
 0x044       AGC_TARGET             RW      S     0x00000440    [11:0] log2 block power, 6 fraction bits
 0x048       AGC_LOOP               RW      S     0x00403062    [3:0] MU_ACQ, [7:4] MU_TRK, [15:8] TOL, [31:16] SETTLE_N
-0x04C       LOCK_CFG               RW      S     0x00408068    [3:0] LOCK_SH, [7:4] SLIP_SH, [15:8] LOCK_ON, [23:16] LOCK_OFF
+0x04C       LOCK_CFG               RW      S     0x00408038    [3:0] LOCK_SH, [7:4] SLIP_SH, [15:8] LOCK_ON, [23:16] LOCK_OFF
 0x050       DECIDE_CFG             RW      S     0x00000080    [7:0] SOFT_SCALE, [11:8] ERASE_THR
 0x054       FADE_CFG               RW      S     0x00F31555    [7:0] DEPTH, [15:8] HYST, [19:16] AVG_SH, [23:20] REF_SH
 0x058       FADE_EXIT              RW      S     0x01000010    [15:0] EXIT_N, [31:16] GRACE
