@@ -180,3 +180,36 @@ it. Each covering test or run named here exists. The simulation runs are part of
        program 48 times the square root of 32 / N (96 at 8 lanes), and the README lists
        the reset value's limit.
      - the 8-lane runs of ``make test-top``
+   * - 21
+     - Natural slips at -10 dB and BLT 0.001: the averaged y^2 vector wavers on the
+       negative real axis and every crossing counted a slip, so over 20 seeds the block
+       matched 20 of 108 slips and counted 74 that did not happen.
+     - medium
+     - A crossing only arms the slip detector, a crossing back disarms it, and the slip
+       counts when the vector comes out into the right half-plane on the far side.
+     - ``make sim TEST=slips`` (known failure, outside the stated range),
+       ``make sim TEST=phasenoise``
+   * - 22
+     - Review of row 21: a slip during which the lock statistic dips below LOCK_OFF.
+       The flag drops at the crossing, the arm was cleared while unlocked, and the slip
+       went out unflagged in a locked beat a few blocks later.
+     - medium
+     - Arming still needs the lock flag, but the arm is kept when it drops, so only the
+       sequencer's clear, a crossing back or the exit ends it.
+     - ``make sim TEST=phasenoise`` at BLT 0.0005, where lock drops during slips
+   * - 23
+     - Review of row 21: a forced pi step of the carrier phase leaves y^2 unchanged, so
+       no estimator on y^2 can count it, although it costs one decoded bit.
+     - low
+     - None possible on y^2. The specification states that a carrier phase step is not
+       a slip of the loop and is not counted.
+     - ``make sim TEST=pijump`` (one decoded bit lost, no slip counted)
+   * - 24
+     - Relock after an FLL hand-off at 2.4 dB: LA and LB restart from 0 at the clear, so
+       the lock flag rose on the ratio of the first two or three blocks while the loop
+       was still pulling in, then dropped within 300 blocks. The fade test failed in 6 of
+       20 seeds at 32 lanes and 11 of 20 at 8 lanes.
+     - medium
+     - The lock flag can rise only once LA and LB hold 2^LOCK_SH updates since the clear.
+       ACQ_TIMEOUT must then exceed 2^LOCK_SH + 1 blocks.
+     - ``make sim TEST=fade SEED=13 ESN0_DB=6 LANES=8`` (failed before the change)
