@@ -610,7 +610,7 @@ pending slip flag is not cleared.
 * ``LA <= LA + (((A << 8) - LA) >>> LOCK_SH)``, likewise ``LB`` from B;
 * ``SR <= SR + (((A << 8) - SR) >>> SLIP_SH)``, likewise ``SI`` from C;
 * ``F <= F + 1``, 16 bits unsigned, holding at 65,535;
-* while clear, the lock flag is set when ``F >= 2^LOCK_SH``, ``LB > 0`` and
+* while the lock flag is clear, it is set when ``F >= 2^LOCK_SH``, ``LB > 0`` and
   ``256 LA >= LOCK_ON LB``, and while set it is cleared when ``256 LA < LOCK_OFF LB``,
   all with the F, LA and LB of before this update;
 * a crossing is an update in which the new SR is negative and SI changes sign, positive

@@ -222,8 +222,13 @@ settles near ``cos(2 phi) rho / (1 + rho)`` in lock, because the AGC sets the to
 of signal and noise to one (rho is Es/N0). The reset thresholds (0.5 and 0.25) gain lock
 from about +1 dB up and hold it down to about -3 dB. For lower Es/N0 firmware programs
 them for the operating point, and the tests use 0.6 and 0.3 of ``rho / (1 + rho)``.
-After every start or restart of acquisition the lock flag rises no earlier than
-2^LOCK_SH + 1 valid blocks on (257 at reset), so a nonzero ACQ_TIMEOUT must be larger.
+After every entry to PLL_ACQ the detectors are cleared one clock later, and the lock
+flag can rise no earlier than at the update after the 2^LOCK_SH-th one since the clear.
+The sequencer sees it one valid slot after that, so lock is seen no earlier than the
+(2^LOCK_SH + 3)-th valid slot in PLL_ACQ (259 at reset). A nonzero ACQ_TIMEOUT must
+exceed that by the pull-in time of the gear, and a commit that raises LOCK_SH needs a
+larger ACQ_TIMEOUT with it. At 32 lanes LOCK_SH 13 or more alone takes acquisition past
+2^18 symbols.
 
 Every address that is not in the table is unmapped. DEPTH and HYST are in the units of
 AGC_TARGET (log2 power with 6 fraction bits), so 6 dB is 128 and 1 dB is 21. The FLL
