@@ -214,8 +214,11 @@ address     register               access  S     reset         fields
 
 The reset value of AGC_TARGET is ``64 (12 + log2 N)``, unit power per symbol for the
 build's lane count, which is the 0x440 of the table for N = 32 and 0x3C0 for N = 8.
-Every other reset value is the same for every N, because frequencies are in cycles per
-symbol.
+The reset SLIP_SH of LOCK_CFG is ``3 + log2 (32 / N)``, so that the slip average spans
+about 256 symbols in every build. That gives the 0x00408038 of the table for N = 32,
+0x00408048 for N = 16 and 0x00408058 for N = 8. A shorter average at 8 lanes would let
+the noise of 8 lanes at -5 dB arm and count slips that did not happen. Every other reset
+value is the same for every N.
 
 LOCK_ON and LOCK_OFF are fractions of 256 of the lock statistic ``LA / LB``, which
 settles near ``cos(2 phi) rho / (1 + rho)`` in lock, because the AGC sets the total power
