@@ -1,8 +1,9 @@
 // Lock and slip detectors of lcr_decide, updated at edge 8 from the block sums and held in
 // holdover. LA and LB average A and B, and the lock flag compares them with hysteresis, so
 // no divider is needed. SR and SI average A and C with a shorter time constant. A crossing
-// of the negative real axis arms the slip detector with its direction, and the slip is
-// counted only if SR then comes back to zero or above with SI still on the far side.
+// of the negative real axis, well left of the origin and while locked, arms the slip
+// detector with its direction. The slip is counted when SR comes back to zero or above with
+// SI still on the far side, even if the lock flag dropped in between.
 
 module lcr_lockdet (
     input wire clk,
@@ -40,6 +41,7 @@ module lcr_lockdet (
   localparam integer ACC_W = LCR_LOCK_ACC_W;
   localparam integer LEVEL_W = ACC_W + 9;
   localparam integer FILL_W = LCR_LOCK_FILL_W;
+  localparam integer GUARD_SH = 4;
 
   // active copies of LOCK_CFG
   wire [3:0] lock_sh;
@@ -134,13 +136,20 @@ module lcr_lockdet (
   wire si_negative = dec_si[ACC_W-1];
   wire si_negative_next = si_next[ACC_W-1];
   wire crossing = sr_negative_next && (si_negative ^ si_negative_next);
-  wire crossing_back = crossing && (si_negative != dec_slip_arm_neg);
+
+  // arming guard, -SR >= LB >>> 4
+  // Compare in ACC_W + 1 bits because -SR of the most negative SR does not fit in ACC_W.
+  // A negative LB gives a negative guard, which every crossing passes.
+  wire signed [ACC_W:0] sr_left_next = -$signed({sr_next[ACC_W-1], sr_next});
+  wire signed [ACC_W:0] lb_guard = $signed({dec_lb[ACC_W-1], dec_lb}) >>> GUARD_SH;
+  wire far_left = sr_left_next >= lb_guard;
 
   // arm, disarm and count
-  wire arm_set = dec_locked && !dec_slip_arm && crossing;
-  wire arm_keep = dec_locked && dec_slip_arm && sr_negative_next && !crossing_back;
+  // While armed, SI sits on the far side, so any crossing is one back the way it came.
+  wire arm_set = dec_locked && !dec_slip_arm && crossing && far_left;
+  wire arm_keep = dec_slip_arm && sr_negative_next && !crossing;
   wire far_side = si_negative_next ^ dec_slip_arm_neg;
-  wire slip_found = dec_locked && dec_slip_arm && !sr_negative_next && far_side;
+  wire slip_found = dec_slip_arm && !sr_negative_next && far_side;
 
   wire update = dec_valid_s7 && !pll_lock_clear && !pll_hold;
 

@@ -139,7 +139,7 @@ localparam [31:0] LCR_RST_GEAR_DWELL = 32'h0000_0400;
 localparam [31:0] LCR_RST_ACQ_TIMEOUT = 32'h0000_0000;
 localparam [31:0] LCR_RST_UNLOCK_N = 32'h0000_0100;
 localparam [31:0] LCR_RST_AGC_LOOP = 32'h0040_3062;    // settle 64, tol 48, mu 6 and 2
-localparam [31:0] LCR_RST_LOCK_CFG = 32'h0040_8068;    // off 0.25, on 0.5, slip 6, lock 8
+localparam [31:0] LCR_RST_LOCK_CFG = 32'h0040_8038;    // off 0.25, on 0.5, slip 3, lock 8
 localparam [31:0] LCR_RST_DECIDE_CFG = 32'h0000_0080;  // scale 128, threshold 0
 
 // AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N), which is 0x440 for 32 lanes
