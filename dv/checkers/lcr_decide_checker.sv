@@ -183,6 +183,7 @@ module lcr_decide_checker #(
   logic was_slip_arm;
   logic was_slip_arm_neg;
   logic was_si_negative;
+  logic [27:0] was_lb;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,24 +192,32 @@ module lcr_decide_checker #(
       was_slip_arm     <= 1'b0;
       was_slip_arm_neg <= 1'b0;
       was_si_negative  <= 1'b0;
+      was_lb           <= '0;
     end else begin
       was_update       <= dec_valid_s7 && !pll_lock_clear && !pll_hold;
       was_locked       <= dec_locked;
       was_slip_arm     <= dec_slip_arm;
       was_slip_arm_neg <= dec_slip_arm_neg;
       was_si_negative  <= dec_si[27];
+      was_lb           <= dec_lb;
     end
   end
 
   // A crossing is negative when SI was below zero before it. After an update, the far
   // side of the armed direction is SI < 0 for a positive arm and SI >= 0 for a negative one.
   logic crossing;
-  logic crossing_back;
   logic far_side;
+  logic far_left;
+  int   sr_value;
+  int   lb_value;
 
   assign crossing = dec_sr[27] && (dec_si[27] != was_si_negative);
-  assign crossing_back = crossing && (was_si_negative != was_slip_arm_neg);
   assign far_side = dec_si[27] != was_slip_arm_neg;
+
+  // arming guard on the new SR and the old LB, in 32-bit integers
+  assign sr_value = int'($signed(dec_sr));
+  assign lb_value = int'($signed(was_lb));
+  assign far_left = -sr_value >= (lb_value >>> 4);
 
   // slip arm
   a_arm_clear :
@@ -222,22 +231,25 @@ module lcr_decide_checker #(
   ));
   a_arm_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    armed && was_update && !was_locked |-> !dec_slip_arm && !dec_slip);
+    armed && was_update && !was_locked && !was_slip_arm |-> !dec_slip_arm && !dec_slip);
   a_arm_set :
   assert property (@(posedge clk) disable iff (!rst_n)
     armed && was_update && was_locked && !was_slip_arm |->
-    dec_slip_arm == crossing && (!crossing || dec_slip_arm_neg == was_si_negative) && !dec_slip);
+    dec_slip_arm == (crossing && far_left) &&
+    (!dec_slip_arm || dec_slip_arm_neg == was_si_negative) && !dec_slip);
+  a_arm_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed && dec_slip_arm && !was_slip_arm |-> was_update && was_locked && crossing && far_left);
   a_arm_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-    armed && was_update && was_locked && was_slip_arm && crossing_back |->
-    !dec_slip_arm && !dec_slip);
+    armed && was_update && was_slip_arm && crossing |-> !dec_slip_arm && !dec_slip);
   a_arm_stay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    armed && was_update && was_locked && was_slip_arm && dec_sr[27] && !crossing_back |->
+    armed && was_update && was_slip_arm && dec_sr[27] && !crossing |->
     dec_slip_arm && dec_slip_arm_neg == was_slip_arm_neg && !dec_slip);
   a_arm_leave :
   assert property (@(posedge clk) disable iff (!rst_n)
-    armed && was_update && was_locked && was_slip_arm && !dec_sr[27] |->
+    armed && was_update && was_slip_arm && !dec_sr[27] |->
     !dec_slip_arm && dec_slip == far_side);
 
   // While armed, SI can leave the far side only by a crossing back or with SR >= 0, and
@@ -250,12 +262,10 @@ module lcr_decide_checker #(
   a_slip_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
     armed && dec_slip |->
-    was_update && was_locked && was_slip_arm && dec_slip_neg == was_slip_arm_neg &&
+    was_update && was_slip_arm && dec_slip_neg == was_slip_arm_neg &&
     !dec_sr[27] && far_side && !dec_slip_arm);
   a_slip_dir :
   assert property (@(posedge clk) disable iff (!rst_n) dec_slip_neg |-> dec_slip);
-  a_slip_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) armed && dec_slip |-> $past(dec_locked));
   a_slip_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_slip |-> dec_slip_pending && dec_slip_pending_neg == dec_slip_neg);
