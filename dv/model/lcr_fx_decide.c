@@ -129,10 +129,8 @@ static void decide_detectors(const lcr_fx_t *fx, lcr_fx_decide_t *dec)
     /* slip arm and count */
     crossing = dec->sr < 0 && (cur->si < 0) != (dec->si < 0);
     crossing_neg = cur->si < 0;
-    if (!cur->locked) {
-        dec->slip_arm = 0;
-    } else if (!cur->slip_arm) {
-        if (crossing) {
+    if (!cur->slip_arm) {
+        if (crossing && cur->locked && -dec->sr >= lcr_fx_asr(cur->lb, 4)) {
             dec->slip_arm = 1;
             dec->slip_arm_neg = crossing_neg;
         }

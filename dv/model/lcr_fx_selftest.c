@@ -311,6 +311,7 @@ static void test_apb(void)
     apb(1, LCR_FX_REG_ID, 0, NULL, &err);
     check("RO write pslverr", err, 1);
     check("KP_ACQ reset", reg_read(0x024), 0x000E0A0A);
+    check("LOCK_CFG reset", reg_read(0x04C), 0x00408038);
     apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_OVF_CLEAR, NULL, &err);
     check("CMD reads 0", reg_read(LCR_FX_REG_CMD), 0);
 
@@ -759,6 +760,87 @@ static void test_slip_exit(void)
     for (int n = 0; n < 20; n++)
         slip_block(496);
     slip_counters("exit on the far side", 1, 0);
+}
+
+/*
+ * LOCK_SH 5 with LOCK_OFF 0.1875 lets the lock flag drop five blocks after the
+ * arm and come back four blocks after the exit, so the slip is counted unlocked.
+ */
+static void test_slip_lock_drop(int step)
+{
+    uint32_t phase = 0;
+    int armed_locked = 0;
+    int dropped_armed = 0;
+    int counted_unlocked = 0;
+    char label[80];
+
+    slip_start(0x00304025u);
+    for (int n = 0; n < 60; n++) {
+        int was_locked = fx->cur.dec.locked;
+        int was_armed = fx->cur.dec.slip_arm;
+
+        if (n < 32)
+            phase += (uint32_t)step;
+        slip_block(phase);
+        if (!was_armed && fx->cur.dec.slip_arm && was_locked)
+            armed_locked++;
+        if (was_armed && fx->cur.dec.slip_arm && was_locked && !fx->cur.dec.locked)
+            dropped_armed++;
+        if (fx->cur.dec.slip && !was_locked)
+            counted_unlocked++;
+    }
+
+    snprintf(label, sizeof(label), "lock drop, step %d: armed while locked", step);
+    check(label, armed_locked, 1);
+    snprintf(label, sizeof(label), "lock drop, step %d: lock lost while armed", step);
+    check(label, dropped_armed, 1);
+    snprintf(label, sizeof(label), "lock drop, step %d: counted unlocked", step);
+    check(label, counted_unlocked, 1);
+    slip_counters(step > 0 ? "lock drop, rising" : "lock drop, falling", step > 0, step < 0);
+}
+
+/* SLIP_SH 0 makes SR the block itself, the same in every run of this ramp */
+static int64_t slip_guard_ramp(int64_t lb)
+{
+    int64_t crossing_sr = 0;
+    uint32_t phase = 0;
+
+    slip_start(0x0000800Fu);
+    for (int n = 0; n < 48; n++) {
+        int crossings = slip_crossings;
+
+        if (phase < 288)
+            phase += 16;
+        else if (n >= 28)
+            phase = 496;
+        if (lb > 0)
+            fx->cur.dec.lb = lb;
+        slip_block(phase);
+        if (slip_crossings > crossings)
+            crossing_sr = fx->cur.dec.sr;
+    }
+    return crossing_sr;
+}
+
+/*
+ * A noiseless y^2 never crosses near the origin, so LB is held at 16 times the
+ * crossing's -SR (or one step of LB >>> 4 above) to place the guard on it.
+ */
+static void test_slip_guard(void)
+{
+    int64_t crossing_sr = slip_guard_ramp(0);
+
+    check("guard: crossing found", slip_crossings, 1);
+    check("guard: crossing left of the origin", crossing_sr < 0, 1);
+    slip_counters("crossing with LB free", 1, 0);
+
+    slip_guard_ramp(-crossing_sr * 16 + 16);
+    check("guard: one crossing inside it", slip_crossings, 1);
+    slip_counters("crossing inside the guard", 0, 0);
+
+    slip_guard_ramp(-crossing_sr * 16);
+    check("guard: one crossing on it", slip_crossings, 1);
+    slip_counters("crossing on the guard", 1, 0);
 }
 
 /* AGC_TARGET resets to 64 (12 + log2 N), and only powers of two are built */
@@ -1642,6 +1724,9 @@ int main(void)
     test_slip();
     test_slip_waver();
     test_slip_exit();
+    test_slip_lock_drop(16);
+    test_slip_lock_drop(-16);
+    test_slip_guard();
     test_agc_target_reset();
     test_lane_products();
     test_sequencer();
