@@ -306,9 +306,10 @@ module lcr_tb;
   endtask
 
   // Lock thresholds at 0.6 and 0.3 of the in-lock ratio, which is the signal share of the power
-  task automatic program_lock_thresholds(input real es_n0);
+  // times the mean of cos 2 phi (1 unless phase noise spreads the phase error)
+  task automatic program_lock_thresholds(input real es_n0, input real cos_level = 1.0);
     real rho = 10.0 ** (es_n0 / 10.0);
-    real share = rho / (1.0 + rho);
+    real share = cos_level * rho / (1.0 + rho);
     bit [31:0] value = lcr_tb_reg_reset(int'(R_LOCK_CFG));
     value = field_put(value, F_LOCK_ON, $rtoi(256.0 * 0.6 * share + 0.5));
     value = field_put(value, F_LOCK_OFF, $rtoi(256.0 * 0.3 * share + 0.5));

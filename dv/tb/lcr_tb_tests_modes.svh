@@ -564,7 +564,8 @@
     write(R_KP_TRK, lcr_tb_reg_reset(int'(R_KP_TRK)));
     write(R_KI_TRK, lcr_tb_reg_reset(int'(R_KI_TRK)));
     write(R_COMP, lcr_tb_reg_reset(int'(R_COMP)));
-    // SR and SI must follow an 8-block ramp, which the reset SLIP_SH of 6 averages away
+    // The 8-block ramp is as short as the reset average of 2^3 blocks, so SR and SI get
+    // SLIP_SH 2 to follow it
     write(R_LOCK_CFG, field_put(lcr_tb_reg_reset(int'(R_LOCK_CFG)), F_LOCK_SLIP_SH, 2));
     commit_loop(0, block);
     tick(500);

@@ -6,6 +6,10 @@
   localparam real AMBIGUITY_HYSTERESIS = 0.15;
   localparam int SLIP_CASES_SHOWN = 6;
   localparam real LINEWIDTH_SHARE = 0.042;
+  // Laser phase noise lowers the lock statistic to about E[cos 2 phi] rho / (1 + rho). At the
+  // phasenoise operating points it measures 0.77 to 0.80 of its value without phase noise,
+  // so the lock thresholds are set from 0.75 of it, as firmware that knows its laser would.
+  localparam real PHASE_NOISE_COS_LEVEL = 0.75;
 
   // Pi rotations of the NCO against the channel's carrier, from the phase monitor's tracker.
   // Every move of its equilibrium by a half cycle is one slip, upward being positive.
@@ -25,6 +29,33 @@
         slip_trace_equilibrium += equilibrium > slip_trace_equilibrium ? 1 : -1;
       end
     end
+  end
+
+  // Lock statistic A / B from the PLL's sums, for valid slots while slips are traced. The
+  // level is the ratio of the run's sums, and the running ratio uses the lock averages'
+  // time constant of 2^LOCK_SH blocks.
+  real lock_sum_a, lock_sum_b, lock_avg_a, lock_avg_b, lock_ratio_min;
+  int lock_avg_shift;
+  longint lock_samples;
+  bit [2:0] lock_valid_ring;
+  longint lock_power_s7;
+
+  always @(posedge clk) begin
+    longint power;
+    #(SAMPLE_DELAY + 0.5ns);
+    if (slip_trace && lock_valid_ring[1]) begin
+      lock_sum_a += real'($signed(dut.pll_sens_sum_s7));
+      lock_sum_b += real'(lock_power_s7);
+      lock_avg_a += (real'($signed(dut.pll_sens_sum_s7)) - lock_avg_a) / (2.0 ** lock_avg_shift);
+      lock_avg_b += (real'(lock_power_s7) - lock_avg_b) / (2.0 ** lock_avg_shift);
+      lock_samples++;
+      if (lock_samples > (4 << lock_avg_shift) && lock_avg_a / lock_avg_b < lock_ratio_min)
+        lock_ratio_min = lock_avg_a / lock_avg_b;
+    end
+    power = 0;
+    for (int k = 0; k < LANES; k++) power += longint'(dut.pll_power_s6[14*k+:14]);
+    lock_power_s7 = power;
+    lock_valid_ring = {lock_valid_ring[1:0], dut.rot_valid_s5 === 1'b1};
   end
 
   function automatic longint last_tracked_slip();
@@ -197,6 +228,8 @@
     int crowded;
     int flips;
     int lock_losses;
+    real lock_level;
+    real lock_low;
   } slip_tally_t;
 
   // tuser slip marks, at the cycle of the slip step that raised them, and decoded-bit flips
@@ -223,7 +256,7 @@
 
     power_on_reset();
     program_gains(blt, blt, esn0_db);
-    program_lock_thresholds(esn0_db);
+    program_lock_thresholds(esn0_db, linewidth_hz > 0.0 ? PHASE_NOISE_COS_LEVEL : 1.0);
     if (slip_sh_given) begin
       read(R_LOCK_CFG, lock_cfg);
       write(R_LOCK_CFG, field_put(lock_cfg, F_LOCK_SLIP_SH, slip_sh));
@@ -250,6 +283,10 @@
 
     // count from a quiet point to a quiet point, so no slip straddles either end
     slip_trace_equilibrium = lcr_tb_stream_equilibrium(stream);
+    lock_avg_shift = int'(lock_cfg[3:0]);
+    lock_avg_a = 0.0;
+    lock_avg_b = 0.0;
+    lock_samples = 0;
     slip_trace = 1'b1;
     wait_slip_quiet(blocks, "start");
     read(R_CNT_SLIP_POS, pos0);
@@ -266,6 +303,9 @@
     scoreboard.bits_checked = 0;
     scoreboard.bit_errors = 0;
     scoreboard.record_errors = 1'b1;
+    lock_sum_a = 0.0;
+    lock_sum_b = 0.0;
+    lock_ratio_min = 1.0;
     count_bit_errors(1'b1);
     first_symbol = (seq_ring[(cycle-1)%8] + 16) * LANES;
 
@@ -301,6 +341,8 @@
     tally.counted_pos = pos1 - pos0;
     tally.counted_neg = neg1 - neg0;
     tally.lock_losses = loss1 - loss0;
+    tally.lock_level = lock_sum_b > 0.0 ? lock_sum_a / lock_sum_b : 0.0;
+    tally.lock_low = lock_ratio_min;
     tally.flips = ambiguity_flips(first_symbol, last_symbol, flip_symbol);
     flip_cycle.delete();
     flip_negative.delete();
@@ -344,9 +386,10 @@
                     tally.counted_pos, tally.counted_neg, tally.tracked_pos, tally.tracked_neg,
                     cases));
     figures = $sformatf(
-        "BLT %g at %.1f dB over %0d symbols, SLIP_SH %0d: carrier slips %0d positive and %0d negative, %0d pi flips in the decoded bits, block counted %0d and %0d (%0d slips missed, %0d extra)",
+        "BLT %g at %.1f dB over %0d symbols, SLIP_SH %0d: carrier slips %0d positive and %0d negative, %0d pi flips in the decoded bits, block counted %0d and %0d (%0d slips missed, %0d extra); lock statistic %.4f (lowest %.4f), lock lost %0d times",
         blt, esn0_db, tally.symbols, tally.slip_sh, tally.tracked_pos, tally.tracked_neg,
-        tally.flips, tally.counted_pos, tally.counted_neg, missed, extra);
+        tally.flips, tally.counted_pos, tally.counted_neg, missed, extra, tally.lock_level,
+        tally.lock_low, tally.lock_losses);
   endtask
 
   // Natural slips at -5 dB from laser phase noise, with the linewidth from +LINEWIDTH_HZ or
@@ -381,8 +424,9 @@
                     tally.counted_pos, tally.counted_neg, tally.tracked_pos, tally.tracked_neg,
                     missed, extra, cases));
     figures = $sformatf(
-        "BLT %g at %.1f dB over %0d symbols, linewidth %.1f kHz, SLIP_SH %0d: carrier slips %0d positive and %0d negative (%0d within %0d blocks of another), %0d pi flips in the decoded bits (%0d without a slip), block counted %0d and %0d: %0d matched, %0d missed, %0d merged, %0d extra",
+        "BLT %g at %.1f dB over %0d symbols, linewidth %.1f kHz, SLIP_SH %0d: carrier slips %0d positive and %0d negative (%0d within %0d blocks of another), %0d pi flips in the decoded bits (%0d without a slip), block counted %0d and %0d: %0d matched, %0d missed, %0d merged, %0d extra; lock statistic %.4f (lowest %.4f), lock lost %0d times",
         blt, esn0_db, tally.symbols, linewidth / 1.0e3, tally.slip_sh, tally.tracked_pos,
         tally.tracked_neg, tally.crowded, window, tally.flips, flips_extra, tally.counted_pos,
-        tally.counted_neg, matched, missed, merged, extra);
+        tally.counted_neg, matched, missed, merged, extra, tally.lock_level, tally.lock_low,
+        tally.lock_losses);
   endtask
