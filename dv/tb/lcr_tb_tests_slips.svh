@@ -58,6 +58,29 @@
     lock_valid_ring = {lock_valid_ring[1:0], dut.rot_valid_s5 === 1'b1};
   end
 
+  // Lock flag changes while slips are traced, to tell which missed slips had lock held
+  bit lock_trace_start;
+  bit lock_trace_last;
+  longint lock_change_cycle[$];
+
+  always @(posedge clk) begin
+    #(SAMPLE_DELAY + 0.5ns);
+    if (slip_trace && (dut.dec_locked === 1'b1) != lock_trace_last) begin
+      lock_change_cycle.push_back(cycle);
+      lock_trace_last = !lock_trace_last;
+    end
+  end
+
+  function automatic bit locked_through(input longint first, input longint last);
+    bit locked = lock_trace_start;
+    foreach (lock_change_cycle[k]) begin
+      if (lock_change_cycle[k] > last) break;
+      if (lock_change_cycle[k] > first) return 1'b0;
+      locked = !locked;
+    end
+    return locked;
+  endfunction
+
   function automatic longint last_tracked_slip();
     return tracked_slip_cycle.size() > 0 ? tracked_slip_cycle[$] : -1;
   endfunction
@@ -166,13 +189,14 @@
   function automatic string compare_slips(input string what, ref longint event_cycle[$],
                                           ref bit event_negative[$], input bit directed,
                                           input longint window, output int matched,
-                                          output int missed, output int merged,
-                                          output int extra);
+                                          output int missed, output int missed_locked,
+                                          output int merged, output int extra);
     bit used[$];
     string text = "";
     int shown = 0;
     matched = 0;
     missed = 0;
+    missed_locked = 0;
     merged = 0;
     extra = 0;
     foreach (event_cycle[e]) used.push_back(1'b0);
@@ -191,6 +215,8 @@
         merged++;
       end else begin
         missed++;
+        missed_locked += locked_through(tracked_slip_cycle[t] - window,
+                                        tracked_slip_cycle[t] + window);
         if (shown++ < SLIP_CASES_SHOWN)
           text = {text, $sformatf(" %s slip at cycle %0d without %s;",
                                   tracked_slip_negative[t] ? "negative" : "positive",
@@ -287,6 +313,9 @@
     lock_avg_a = 0.0;
     lock_avg_b = 0.0;
     lock_samples = 0;
+    lock_trace_start = dut.dec_locked === 1'b1;
+    lock_trace_last = lock_trace_start;
+    lock_change_cycle.delete();
     slip_trace = 1'b1;
     wait_slip_quiet(blocks, "start");
     read(R_CNT_SLIP_POS, pos0);
@@ -358,6 +387,9 @@
       $display("block slip %s at cycle %0d", mark_negative[k] ? "negative" : "positive",
                mark_cycle[k]);
     foreach (flip_symbol[k]) $display("decoded-bit flip at symbol %0d", flip_symbol[k]);
+    foreach (lock_change_cycle[k])
+      $display("lock flag %s at cycle %0d", lock_trace_start ^ k[0] ? "dropped" : "set",
+               lock_change_cycle[k]);
 
     check(tally.lock_losses == 0 && dut.dec_locked === 1'b1,
           $sformatf("lock lost %0d times, so slips went uncounted", tally.lock_losses));
@@ -398,7 +430,8 @@
   // count, and every other slip must be counted once.
   task automatic test_phasenoise();
     slip_tally_t tally;
-    int matched, missed, merged, extra, flips_matched, flips_missed, flips_merged, flips_extra;
+    int matched, missed, missed_locked, merged, extra;
+    int flips_matched, flips_missed, flips_missed_locked, flips_merged, flips_extra;
     longint window;
     string cases, flip_cases;
     real linewidth;
@@ -409,9 +442,10 @@
     natural_slips(linewidth, tally);
     window = 4 << tally.slip_sh;
     flip_cases = compare_slips("a decoded-bit flip", flip_cycle, flip_negative, 1'b0, window,
-                               flips_matched, flips_missed, flips_merged, flips_extra);
+                               flips_matched, flips_missed, flips_missed_locked, flips_merged,
+                               flips_extra);
     cases = compare_slips("a count", mark_cycle, mark_negative, 1'b1, window, matched, missed,
-                          merged, extra);
+                          missed_locked, merged, extra);
     check(tally.tracked_pos + tally.tracked_neg >= 10,
           $sformatf("only %0d natural slips in the run", tally.tracked_pos + tally.tracked_neg));
     // The bits flip while the phase error is past pi/2 and the tracker moves at 3 pi/4, so a
@@ -424,9 +458,9 @@
                     tally.counted_pos, tally.counted_neg, tally.tracked_pos, tally.tracked_neg,
                     missed, extra, cases));
     figures = $sformatf(
-        "BLT %g at %.1f dB over %0d symbols, linewidth %.1f kHz, SLIP_SH %0d: carrier slips %0d positive and %0d negative (%0d within %0d blocks of another), %0d pi flips in the decoded bits (%0d without a slip), block counted %0d and %0d: %0d matched, %0d missed, %0d merged, %0d extra; lock statistic %.4f (lowest %.4f), lock lost %0d times",
+        "BLT %g at %.1f dB over %0d symbols, linewidth %.1f kHz, SLIP_SH %0d: carrier slips %0d positive and %0d negative (%0d within %0d blocks of another), %0d pi flips in the decoded bits (%0d without a slip), block counted %0d and %0d: %0d matched, %0d missed (%0d with lock held), %0d merged, %0d extra; lock statistic %.4f (lowest %.4f), lock lost %0d times",
         blt, esn0_db, tally.symbols, linewidth / 1.0e3, tally.slip_sh, tally.tracked_pos,
         tally.tracked_neg, tally.crowded, window, tally.flips, flips_extra, tally.counted_pos,
-        tally.counted_neg, matched, missed, merged, extra, tally.lock_level, tally.lock_low,
-        tally.lock_losses);
+        tally.counted_neg, matched, missed, missed_locked, merged, extra, tally.lock_level,
+        tally.lock_low, tally.lock_losses);
   endtask

@@ -54,10 +54,11 @@ TB_COMMAND = $(if $(XINIT),\
 #     seed gives a few with lock held. The block's positive and negative counts must equal
 #     the slips of the carrier phase, which the decoded bits must confirm;
 #   phasenoise: natural slips from laser phase noise at -5 dB with the reset slip settings,
-#     at least ten per run and lock held. Each slip with no other within 4 * 2^SLIP_SH
-#     blocks must flip the decoded bits and be counted once with its direction within that
+#     at least ten per run and lock held, with lock thresholds set for the lock statistic
+#     that phase noise leaves. Each slip with no other within 4 * 2^SLIP_SH blocks (32 at
+#     reset) must flip the decoded bits and be counted once with its direction within that
 #     window, in the counters and the tuser marks, and no count may lack a slip. The runs
-#     take about 80 s (BLT 0.001, 2^24 symbols) and 130 s (BLT 0.0005, 2^25 symbols).
+#     take about 60 s (BLT 0.001, 2^24 symbols) and 90 s (BLT 0.0005, 2^25 symbols).
 TB_TESTS := smoke_1 xinit_2 latency_1 errors_1 reset_1 pullin_5 pullin_10 \
   variance_1 variance_2 variance_3 variance_4 variance_5 \
   acquire_3 acquire_4 doppler_1 handoff_1 clamp_1 fade_11 pijump_1 misc_1 modes_1 nco_1 \
@@ -88,16 +89,18 @@ TB_RUN_slips_10 := TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576
 TB_RUN_phasenoise_1 := TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM=16777216
 TB_RUN_phasenoise_16 := TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432
 
+# Runs that fail today and stay in the suite, each with a line in the README's known
+# issues. test-top reports them apart, and fails if one of them passes, so the list is
+# kept current. slips_10 misses 2 of its 3 slips and counts 4 that did not happen,
+# phasenoise_1 misses one isolated slip with lock held, and phasenoise_16 counts all of
+# its slips but loses lock 5 times and finds 6 of them late in the decoded bits.
+TB_KNOWN_FAIL := slips_10 phasenoise_1 phasenoise_16
+
 # Runs of the 8-lane build, which is the size that goes through layout and netlist
 # simulation, with the bounds above. Offsets are in Hz at 768 MBaud: the pull-in from
 # 2.5 MHz takes as many symbols by (8) as 10 MHz does at 32 lanes, and 75 MHz is the
 # same share of fs/4 as 300 MHz at 32 lanes. At -5 dB 2^20 symbols keep lock over as
 # many clocks as 2^22 do at 32 lanes.
-# Runs that fail today and stay in the suite, each with a line in the README's known
-# issues. test-top reports them apart, and fails if one of them passes, so the list is
-# kept current.
-TB_KNOWN_FAIL := slips_10 phasenoise_1 phasenoise_16
-
 TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
   lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
   lanes8_acquire_4 lanes8_doppler_1 lanes8_handoff_1 lanes8_clamp_1 lanes8_fade_11 \
