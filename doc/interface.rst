@@ -310,15 +310,16 @@ real axis and come out into the right half-plane beyond it (``architecture.rst``
 slip detectors). The count goes to CNT_SLIP_POS or CNT_SLIP_NEG, raises
 ``INT_STATUS.SLIP`` and marks the next valid beat with ``slip`` and, for a negative slip,
 ``slip_negative``. A positive slip is one in which the phase error grew through pi/2.
-Because SR and SI average over about 2^SLIP_SH blocks, the count comes a few tens of
-blocks after the carrier slipped at the reset SLIP_SH of 6.
+Because SR and SI average over about 2^SLIP_SH blocks, the count comes some blocks after
+the carrier slipped. At the reset SLIP_SH of 3 the delay in the runs below was 12 blocks
+at the median and 6 to 30 blocks in all.
 
 The estimator is meant to count every slip of the carrier once, with its direction, while
 lock is held at Es/N0 from -5 dB up, at BLT 0.0005 and 0.001, with the reset SLIP_SH. A
 slip of the carrier is a move of the loop to the other BPSK point, which the testbench
 finds from the channel's phase against the NCO and which flips the pi ambiguity of the
 decoded bits. The averages forget all but 2 % of their past in four time constants, so
-counts are judged within a window of W = 4 * 2^SLIP_SH blocks (256 at reset):
+counts are judged within a window of W = 4 * 2^SLIP_SH blocks (32 at reset):
 
 * a slip with no other slip within W blocks is counted exactly once, with its direction,
   within W blocks of it;
@@ -328,48 +329,67 @@ counts are judged within a window of W = 4 * 2^SLIP_SH blocks (256 at reset):
 * no slip is counted without a slip of the carrier within W blocks.
 
 The ``phasenoise`` test checks exactly this, with laser phase noise in the channel to make
-natural slips at -5 dB. Lock thresholds are set for the operating point as in the other
-low-Es/N0 tests. The block does not meet the tolerance at the reset SLIP_SH. The averaged
-vector reaches the negative axis only when the phase error stays beyond pi/2 for a good
-part of 2^SLIP_SH blocks, and most natural slips here pass faster than that, so they are
-missed. With the error spread by phase noise the averaged vector is also short at times,
-and noise can then turn it through the axis with no slip. At the linewidths that give ten
-slips per run lock is lost at times, often at BLT 0.0005, and a slip while unlocked is
-never counted.
+natural slips at -5 dB. Phase noise lowers the lock statistic to about
+``E[cos 2 phi] rho / (1 + rho)``. In the runs below it averaged 0.18 at BLT 0.001 and
+0.19 at BLT 0.0005, where runs without phase noise (``LINEWIDTH_HZ=0``) give 0.236 and
+0.239. The test therefore takes the usual thresholds (0.6 and 0.3) of 0.75 of
+``rho / (1 + rho)``, which gives LOCK_ON 28 and LOCK_OFF 14 at -5 dB, as firmware that
+knows its laser would.
 
-The figures below are over 2^24 symbols at -5 dB, each from
-``make sim TEST=phasenoise SEED=s BLT=b LINEWIDTH_HZ=l NOMODEL=1``. Matched slips were
-counted as the tolerance asks, missed ones had no other slip within W, merged ones had
-one (with any count near them), and false counts had no slip of their direction within W.
+The counts meet the tolerance in 4 of the 10 runs (seeds 16, 17, 18 and 20). At BLT 0.0005
+the block counted all 73 slips of the five seeds and made one false count. At BLT 0.001 it
+matched 81 of 90 slips, missed 9 (7 of them with lock held over the whole window) and made
+2 false counts. Both limits come from the averaging. At -5 dB one block's y^2 has a
+signal-to-noise ratio near 0 dB, so the averaged vector needs about 2^SLIP_SH blocks to
+stand clear of the noise, and a slip that passes faster than that leaves only a short
+vector near the origin. The guard on arming (``-SR >= LB >>> 4``, about a quarter of the
+signal part of SR at -5 dB) ignores crossings that close to the origin, because noise
+alone decides their side and they would often be false counts. Such a fast slip is then
+missed instead. A smaller guard would find more of these slips at the price of more false
+counts. The misses all fall at BLT 0.001, where the wider loop lets slips pass faster.
+
+Lock is still lost in 9 of the 10 runs, 5 times over the five seeds at BLT 0.001 and
+19 times at BLT 0.0005. The lock statistic averages over 2^LOCK_SH blocks and falls close
+to zero when the phase error dwells near pi/2, in a slip or in an excursion that turns
+back. The lowest value of that average was 0.002 to 0.082 at BLT 0.001 and 0.015 to 0.029
+at BLT 0.0005, against a LOCK_OFF of 0.055. The arm is kept when the lock flag drops, so a
+slip already armed is still counted, but a slip that begins while the flag is low is not
+armed, and the decoded bits are erased until lock returns.
+
+The figures below are at -5 dB, over 2^24 symbols at BLT 0.001 and 2^25 at BLT 0.0005,
+each from ``make sim TEST=phasenoise SEED=s BLT=b LINEWIDTH_HZ=l NSYM=n NOMODEL=1``.
+Matched slips were counted as the tolerance asks, missed ones had no other slip within W
+(the count in parentheses had the lock flag set from W blocks before the slip to W blocks
+after it), merged ones had one (with any count near them), and false counts had no slip
+of their direction within W.
 
 ======  =========  ====  ==============  ===============  =======  ======  ======  =====  ==========
 BLT     linewidth  seed  slips (+ / -)   counted (+ / -)  matched  missed  merged  false  lock lost
 ======  =========  ====  ==============  ===============  =======  ======  ======  =====  ==========
-0.001   129 kHz    1     6 / 10          3 / 1            1        15      0       3      0
-0.001   129 kHz    2     7 / 16          3 / 4            1        20      2       6      3
-0.001   129 kHz    3     7 / 2           0 / 3            0        7       2       3      3
-0.001   129 kHz    4     7 / 8           0 / 1            0        12      3       1      2
-0.001   129 kHz    5     17 / 8          4 / 0            3        17      5       1      2
-0.0005  78 kHz     16    3 / 5           2 / 3            5        3       0       0      9
-0.0005  78 kHz     17    4 / 5           1 / 1            2        7       0       0      5
-0.0005  78 kHz     18    1 / 4           0 / 2            2        3       0       0      4
-0.0005  78 kHz     19    5 / 2           2 / 2            4        3       0       0      6
-0.0005  78 kHz     20    3 / 1           0 / 0            0        2       2       0      3
+0.001   129 kHz    1     6 / 10          6 / 9            15       1 (1)   0       0      0
+0.001   129 kHz    2     7 / 17          6 / 16           21       3 (3)   0       1      2
+0.001   129 kHz    3     7 / 2           7 / 1            7        2 (1)   0       1      1
+0.001   129 kHz    4     7 / 8           7 / 7            14       1 (0)   0       0      1
+0.001   129 kHz    5     18 / 8          17 / 7           24       2 (2)   0       0      1
+0.0005  78 kHz     16    8 / 11          8 / 11           19       0       0       0      5
+0.0005  78 kHz     17    8 / 9           8 / 9            17       0       0       0      4
+0.0005  78 kHz     18    4 / 7           4 / 7            11       0       0       0      3
+0.0005  78 kHz     19    13 / 5          14 / 5           18       0       0       1      5
+0.0005  78 kHz     20    5 / 3           5 / 3            8        0       0       0      2
 ======  =========  ====  ==============  ===============  =======  ======  ======  =====  ==========
 
-Over the five seeds at BLT 0.001 the block matched 5 of 88 slips and made 14 false counts,
-and at BLT 0.0005 it matched 13 of 33 with none false. A shorter average finds more slips
-but counts more that did not happen. For seed 1 at BLT 0.001 (``SLIP_SH=n`` added to the
-command above, a setting the test refuses to pass), SLIP_SH 4 matched 11 of 16 slips with
-8 false counts, SLIP_SH 3 matched all 16 with 6 false, and SLIP_SH 2 matched all 16 with
-17 false.
+The two CI runs are seeds 1 and 16 of the table. They compare the RTL with the model every
+clock, and they agree. At BLT 0.001
+(``make sim TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM=16777216``) lock
+was held and the run fails only on the one missed slip. At BLT 0.0005
+(``make sim TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432``) every
+slip was counted, but the run fails on its five lock losses and on six slips that the
+testbench's decoded-bit check does not find within W.
 
-The two CI runs compare the RTL with the model every clock, and they agree. At BLT 0.001
-(``make sim TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM=16777216``) the
-block matched 2 of 16 slips, missed 14 and made 3 false counts, with lock held. At BLT
-0.0005 over 2^25 symbols
-(``make sim TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432``) it
-matched 10 of 19, missed 9 and made no false count, and lock was lost 16 times.
+That check fails in 9 of the 10 runs, for 1 to 6 slips each, and in seed 16 only one of
+the six falls in a lock loss. The decoded bits flip when the phase error passes pi/2, and
+the tracker places the slip where it passes 3 pi/4. In a slow slip the two can lie more
+than W apart (149 blocks for one slip of seed 3).
 
 48-bit values
 -------------

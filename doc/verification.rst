@@ -52,9 +52,9 @@ latency      latency of every beat, stalls of 1 to 8 clocks and     1, row 6
              the return to base, overflow with the drop counted
              and flagged, sparse single-clock stalls with no drop
 errors       missing beat, COMMIT mid-traffic with every unit       invariants
-             switching at block B, APB wait states during a commit,
-             ENABLE off and on, REACQUIRE, gear shift, W1C racing
-             an event
+             switching at block B, APB wait states during a
+             commit, ENABLE off and on, REACQUIRE, gear shift, W1C
+             racing an event
 reset        reset mid-traffic and an access and a beat in the      reset rules
              first cycle after it, reset during pull-in
 pullin       PLL alone at BLT 0.001 from 5 and 10 MHz, against (8)  4, row 1
@@ -66,8 +66,9 @@ acquire      FLL acquisition from plus and minus 300 MHz at 10 dB,  2, row 8
              (``make acquire-sweep``) runs 20 seeds over the range
 doppler      segment start and gear shift in one block, a V         corner cases
              profile through closest approach with no slip, a late
-             segment, a push to a full queue, a flush on the head's
-             edge, a commit and a segment start in one block
+             segment, a push to a full queue, a flush on the
+             head's edge, a commit and a segment start in one
+             block
 handoff      the hand-off colliding with a fade, a missing beat,    row 7
              REACQUIRE and ENABLE cleared, f moving by exactly the
              last step
@@ -87,15 +88,17 @@ modes        register walk, gears forced in mid-stream (GEAR 3      cover points
              negative slip counted and flagged, a lock loss and
              the return to FLL after UNLOCK_N slots
 slips        natural slips at -10 dB and BLT 0.001 with the reset   3
-             slip settings, counted from the carrier phase (with
-             direction) and from the decoded bits, against the
-             block's slip counters
+             slip settings and lock held, counted from the carrier
+             phase (with direction) and from the decoded bits,
+             which the block's slip counters must equal
 phasenoise   natural slips from laser phase noise at -5 dB, BLT     slip counts
-             0.001 and 0.0005, reset slip settings, at least ten    (``interface.rst``)
+             0.001 and 0.0005, reset slip settings, lock            (``interface.rst``)
+             thresholds set for phase noise, at least ten slips
              per run with lock held: every slip with no other
-             within 4 * 2^SLIP_SH blocks seen in the decoded bits
-             and counted once with its direction, in the counters
-             and the tuser marks, and no count without a slip
+             within 4 * 2^SLIP_SH blocks (32 at reset) seen in the
+             decoded bits and counted once with its direction, in
+             the counters and the tuser marks, and no count
+             without a slip
 ===========  =====================================================  =================
 
 The unit testbenches of lcr_pll and lcr_fll (``make test-pll-unit`` and
@@ -111,11 +114,13 @@ gate on clean signals and on noise.
 A run that fails today stays in the suite. It is named in ``TB_KNOWN_FAIL`` in
 ``dv/tb/tb.mk`` and in the README's known issues, ``make test-top`` reports it apart from
 the others, and a listed run that starts to pass fails the suite, so the list cannot go
-stale. The listed runs are those of the slip estimator. In ``slips_10`` at -10 dB the
-block both misses natural slips and counts slips that did not happen (the README gives the
-figures). In ``phasenoise_1`` and ``phasenoise_16`` at -5 dB it misses most natural slips
-at the reset SLIP_SH, and the BLT 0.0005 run also loses lock (``interface.rst`` gives the
-figures). The runs still compare the RTL with the model every clock, and they agree.
+stale. The listed runs are those of the slip estimator. In ``slips_10`` at -10 dB, below
+the estimator's range, the block misses 2 of 3 natural slips and counts 4 that did not
+happen. At -5 dB ``phasenoise_1`` misses one of its 16 slips with lock held, and
+``phasenoise_16`` counts all 19 of its slips but loses lock 5 times, and the testbench
+finds 6 of its slips in the decoded bits later than the window allows (``interface.rst``
+gives the figures). The runs still compare the RTL with the model every clock, and they
+agree.
 
 Counter saturation cannot be reached by traffic in simulation. It is covered by the
 formal proof of the register block.
