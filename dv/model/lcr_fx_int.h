@@ -125,8 +125,9 @@ typedef struct {
 extern const uint32_t lcr_fx_cfg_reset[LCR_FX_CFG_COUNT];
 extern const uint32_t lcr_fx_cfg_mask[LCR_FX_CFG_COUNT];
 
-/* reset AGC_TARGET for a lane count, lcr_fx_cfg_reset holds the one for 32 */
+/* resets of AGC_TARGET and LOCK_CFG for a lane count, lcr_fx_cfg_reset holds those for 32 */
 uint32_t lcr_fx_agc_target_reset(int lanes);
+uint32_t lcr_fx_lock_cfg_reset(int lanes);
 
 static inline uint32_t lcr_fx_field(uint32_t value, int lsb, int width)
 {

@@ -843,11 +843,13 @@ static void test_slip_guard(void)
     slip_counters("crossing on the guard", 1, 0);
 }
 
-/* AGC_TARGET resets to 64 (12 + log2 N), and only powers of two are built */
-static void test_agc_target_reset(void)
+/* AGC_TARGET resets to 64 (12 + log2 N), SLIP_SH to 3 + log2(32 / N), and only powers
+   of two are built */
+static void test_lane_resets(void)
 {
     static const int lanes[] = {8, 16, 32};
     static const uint32_t target[] = {960, 1024, 1088};
+    static const uint32_t lock_cfg[] = {0x00408058, 0x00408048, 0x00408038};
 
     for (int n = 0; n < 3; n++) {
         if (fx)
@@ -862,6 +864,9 @@ static void test_agc_target_reset(void)
         check("AGC_TARGET reset read back", reg_read(0x044), target[n]);
         check("AGC_TARGET reset in the AGC", fx->cur.agc.s2.cfg.reg[LCR_FX_CFG_AGC_TARGET],
               target[n]);
+        check("LOCK_CFG reset read back", reg_read(0x04C), lock_cfg[n]);
+        check("LOCK_CFG reset in the slip detector", fx->cur.dec.s7.cfg.reg[LCR_FX_CFG_LOCK],
+              lock_cfg[n]);
     }
     check("24 lanes refused", lcr_fx_new(24) == NULL, 1);
     lcr_fx_free(fx);
@@ -1727,7 +1732,7 @@ int main(void)
     test_slip_lock_drop(16);
     test_slip_lock_drop(-16);
     test_slip_guard();
-    test_agc_target_reset();
+    test_lane_resets();
     test_lane_products();
     test_sequencer();
     test_cordic();

@@ -17,10 +17,9 @@ void lcr_fx_tables_init(void)
     ready = 1;
 }
 
-/* AGC_TARGET resets to 64 (12 + log2 N), unit power for the lane count, and is the only
-   reset value that depends on N. The unit resets copy the 32-lane table, so every copy of
-   the register is set here. */
-static void reset_agc_target(lcr_fx_state_t *st, int lanes)
+/* AGC_TARGET and LOCK_CFG are the only reset values that depend on N. The unit resets
+   copy the 32-lane table, so every copy of both registers is set here. */
+static void reset_per_lanes(lcr_fx_state_t *st, int lanes)
 {
     lcr_fx_cfg_t *copies[] = {
         &st->csr.shadow, &st->ing.active, &st->ing.s1.cfg, &st->agc.s2.cfg, &st->agc.s3.cfg,
@@ -28,9 +27,12 @@ static void reset_agc_target(lcr_fx_state_t *st, int lanes)
         &st->pll.s7.cfg, &st->dec.s6.cfg, &st->dec.s7.cfg,
     };
     uint32_t target = lcr_fx_agc_target_reset(lanes);
+    uint32_t lock = lcr_fx_lock_cfg_reset(lanes);
 
-    for (size_t c = 0; c < sizeof(copies) / sizeof(copies[0]); c++)
+    for (size_t c = 0; c < sizeof(copies) / sizeof(copies[0]); c++) {
         copies[c]->reg[LCR_FX_CFG_AGC_TARGET] = target;
+        copies[c]->reg[LCR_FX_CFG_LOCK] = lock;
+    }
 }
 
 static void reset_state(lcr_fx_state_t *st, int lanes)
@@ -45,16 +47,29 @@ static void reset_state(lcr_fx_state_t *st, int lanes)
     lcr_fx_pll_reset(&st->pll);
     lcr_fx_decide_reset(&st->dec);
     lcr_fx_csr_reset(&st->csr);
-    reset_agc_target(st, lanes);
+    reset_per_lanes(st, lanes);
+}
+
+static int log2_floor(int value)
+{
+    int result = 0;
+
+    while ((1 << (result + 1)) <= value)
+        result++;
+    return result;
 }
 
 uint32_t lcr_fx_agc_target_reset(int lanes)
 {
-    int log2_lanes = 0;
+    return (uint32_t)(64 * (12 + log2_floor(lanes)));
+}
 
-    while ((1 << (log2_lanes + 1)) <= lanes)
-        log2_lanes++;
-    return (uint32_t)(64 * (12 + log2_lanes));
+/* SLIP_SH 3 + log2(32 / N) keeps the slip average at 256 symbols for every N */
+uint32_t lcr_fx_lock_cfg_reset(int lanes)
+{
+    uint32_t slip_sh = (uint32_t)(3 + log2_floor(LCR_FX_MAX_LANES) - log2_floor(lanes));
+
+    return (lcr_fx_cfg_reset[LCR_FX_CFG_LOCK] & ~0xF0u) | (slip_sh << 4);
 }
 
 lcr_fx_t *lcr_fx_new(int lanes)
