@@ -149,9 +149,12 @@ package lcr_tb_pkg;
   import "DPI-C" function int lcr_tb_field(input int id);
   import "DPI-C" function int lcr_tb_reg_writable(input int id);
 
-  // AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N)
+  // AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N), and the SLIP_SH of
+  // LOCK_CFG (bits 7:4) to 3 + log2(32 / N)
   function automatic int lcr_tb_reg_reset(input int id);
     if (id == int'(R_AGC_TARGET)) return 64 * (12 + $clog2(LANES));
+    if (id == int'(R_LOCK_CFG))
+      return (reg_table_reset(id) & ~32'hF0) | ((3 + $clog2(32) - $clog2(LANES)) << 4);
     return reg_table_reset(id);
   endfunction
 

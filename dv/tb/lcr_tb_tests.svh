@@ -511,7 +511,8 @@
     longint settle, blocks, count;
     int slips;
     bit critical;
-    bit [31:0] pos0, neg0, loss0, pos1, neg1, loss1;
+    bit [31:0] lock_cfg, pos0, neg0, loss0, pos1, neg1, loss1;
+    string slip_text;
 
     if (!df_given) df_mhz = 0.0;
     if (!nsym_given) nsym = 262144;
@@ -519,14 +520,19 @@
     wnt = 2.0 * blt / (XI + 1.0 / (4.0 * XI));
     settle = longint'(40.0 / (XI * wnt)) / LANES + 64;
     blocks = nsym / LANES;
-    watchdog = settle + blocks + 120000;
+    watchdog = settle + 2 * blocks + 120000;
 
     power_on_reset();
     program_gains(blt, blt, esn0_db);
     program_lock_thresholds(esn0_db);
+    if (slip_sh_given) begin
+      read(R_LOCK_CFG, lock_cfg);
+      write(R_LOCK_CFG, field_put(lock_cfg, F_LOCK_SLIP_SH, slip_sh));
+    end
     program_agc();
     write(R_LOOP_CFG, mask(F_LOOP_FLL_DISABLE));
     commit();
+    read(R_LOCK_CFG, lock_cfg);
     open_stream(df_mhz, esn0_db);
     enable_block();
     wait_state(ST_PLL_ACQ, 20000, "AGC");
@@ -534,14 +540,17 @@
     phase_monitor = 1'b1;
     tick(settle);
 
+    start_slip_trace(lock_cfg);
     read(R_CNT_SLIP_POS, pos0);
     read(R_CNT_SLIP_NEG, neg0);
     read(R_CNT_LOCK_LOSS, loss0);
+    clear_slip_trace();
     lcr_tb_stream_clear_stats(stream);
     phase_accumulate = 1'b1;
     tick(blocks);
     phase_accumulate = 1'b0;
     lcr_tb_stream_stats(stream, variance, mean, max_abs, count, slips);
+    stop_slip_trace(blocks, lock_cfg);
     read(R_CNT_SLIP_POS, pos1);
     read(R_CNT_SLIP_NEG, neg1);
     read(R_CNT_LOCK_LOSS, loss1);
@@ -550,18 +559,19 @@
     theory = blt / rho * (1.0 + 1.0 / (2.0 * rho));
     diff_db = 10.0 * $log10(variance / theory);
     check(count >= blocks * LANES - 16 * LANES, $sformatf("only %0d phase samples", count));
+    check_slip_counts(lock_cfg, pos1 - pos0, neg1 - neg0, slip_text);
 
     if (critical) begin
       check(loss1 == loss0 && dut.dec_locked === 1'b1,
             $sformatf("lock lost %0d times", loss1 - loss0));
       figures = $sformatf(
-          "BLT %g at %.1f dB over %0d symbols: lock held, slips %0d positive and %0d negative counted by the block, %0d by the testbench, variance %.4g rad^2",
-          blt, esn0_db, count, pos1 - pos0, neg1 - neg0, slips, variance);
+          "BLT %g at %.1f dB over %0d symbols: lock held, %s, variance %.4g rad^2",
+          blt, esn0_db, count, slip_text, variance);
     end else begin
       check(slips == 0, $sformatf("%0d cycle slips", slips));
       check(magnitude(diff_db) <= 1.0, $sformatf("variance %.2f dB from (12)", diff_db));
       figures = $sformatf(
-          "BLT %g at %.1f dB over %0d symbols: variance %.4g rad^2, (12) gives %.4g, %.2f dB, mean %.4f rad, %0d slips",
-          blt, esn0_db, count, variance, theory, diff_db, mean, slips);
+          "BLT %g at %.1f dB over %0d symbols: variance %.4g rad^2, (12) gives %.4g, %.2f dB, mean %.4f rad, %0d slips, %s",
+          blt, esn0_db, count, variance, theory, diff_db, mean, slips, slip_text);
     end
   endtask

@@ -12,11 +12,14 @@
   localparam real PHASE_NOISE_COS_LEVEL = 0.75;
 
   // Pi rotations of the NCO against the channel's carrier, from the phase monitor's tracker.
-  // Every move of its equilibrium by a half cycle is one slip, upward being positive.
+  // Every move of its equilibrium by a half cycle is one slip, upward being positive. Each
+  // slip also keeps the cycle in which the phase error last passed pi/2 on its way there.
   bit slip_trace;
   int slip_trace_equilibrium;
+  longint slip_trace_inside;
   longint tracked_slip_cycle[$];
   bit tracked_slip_negative[$];
+  longint tracked_slip_crossing[$];
 
   always @(posedge clk) begin
     int equilibrium;
@@ -26,8 +29,10 @@
       while (equilibrium != slip_trace_equilibrium) begin
         tracked_slip_cycle.push_back(cycle);
         tracked_slip_negative.push_back(equilibrium < slip_trace_equilibrium);
+        tracked_slip_crossing.push_back(slip_trace_inside + 1);
         slip_trace_equilibrium += equilibrium > slip_trace_equilibrium ? 1 : -1;
       end
+      if (magnitude(phase_offset) <= 0.25) slip_trace_inside = cycle;
     end
   end
 
@@ -79,6 +84,83 @@
       locked = !locked;
     end
     return locked;
+  endfunction
+
+  // Slip and lock tracing from the current carrier phase, for any run that reads the slip
+  // counters
+  task automatic start_slip_trace(input bit [31:0] lock_cfg);
+    slip_trace_equilibrium = lcr_tb_stream_equilibrium(stream);
+    slip_trace_inside = cycle;
+    lock_avg_shift = int'(lock_cfg[3:0]);
+    lock_avg_a = 0.0;
+    lock_avg_b = 0.0;
+    lock_samples = 0;
+    lock_trace_start = dut.dec_locked === 1'b1;
+    lock_trace_last = lock_trace_start;
+    lock_change_cycle.delete();
+    slip_trace = 1'b1;
+  endtask
+
+  function automatic void clear_slip_trace();
+    tracked_slip_cycle.delete();
+    tracked_slip_negative.delete();
+    tracked_slip_crossing.delete();
+    slip_event_cycle.delete();
+    slip_event_negative.delete();
+    scoreboard.slip_beat_cycle.delete();
+    scoreboard.slip_beat_negative.delete();
+  endfunction
+
+  // tuser slip marks, at the cycle of the slip step that raised them, and decoded-bit flips
+  // at the cycle their beat entered
+  longint mark_cycle[$];
+  bit mark_negative[$];
+  longint flip_cycle[$];
+  bit flip_negative[$];
+
+  // a beat carries the mark of the slip found six cycles after it entered
+  function automatic void collect_slip_marks();
+    mark_cycle.delete();
+    mark_negative.delete();
+    foreach (scoreboard.slip_beat_cycle[k]) begin
+      mark_cycle.push_back(scoreboard.slip_beat_cycle[k] + 6);
+      mark_negative.push_back(scoreboard.slip_beat_negative[k]);
+    end
+  endfunction
+
+  // A count may come up to W blocks after its slip, so tracing goes on that long after the
+  // last slip
+  task automatic stop_slip_trace(input longint limit, input bit [31:0] lock_cfg);
+    wait_slip_quiet(limit, "end");
+    tick(4 << field_get(lock_cfg, F_LOCK_SLIP_SH));
+    slip_trace = 1'b0;
+  endtask
+
+  // Events from first[t] to last[t] of each tracked slip t
+  longint slip_window_first[$];
+  longint slip_window_last[$];
+
+  function automatic void slip_windows_around(input longint window);
+    slip_window_first.delete();
+    slip_window_last.delete();
+    foreach (tracked_slip_cycle[t]) begin
+      slip_window_first.push_back(tracked_slip_cycle[t] - window);
+      slip_window_last.push_back(tracked_slip_cycle[t] + window);
+    end
+  endfunction
+
+  // The decoded bits turn as the phase error passes pi/2, and the flip detector sees that
+  // within 2 * AMBIGUITY_SPAN symbols, so a slip's flip is looked for from its last pi/2
+  // crossing to the tracked slip with that many symbols of slack on each side. The phase
+  // monitor reads the beat sent 3 cycles earlier, and both ends are moved back by that.
+  function automatic void slip_windows_flips();
+    longint slack = 2 * AMBIGUITY_SPAN / LANES;
+    slip_window_first.delete();
+    slip_window_last.delete();
+    foreach (tracked_slip_cycle[t]) begin
+      slip_window_first.push_back(tracked_slip_crossing[t] - 3 - slack);
+      slip_window_last.push_back(tracked_slip_cycle[t] - 3 + slack);
+    end
   endfunction
 
   function automatic longint last_tracked_slip();
@@ -183,9 +265,10 @@
     return 1'b0;
   endfunction
 
-  // Events against the tracked slips, each within the window and of the same direction when
-  // directed. An isolated slip without its event is missed, and an event left over is extra.
-  // A crowded slip may go without one, and an event near it is not extra.
+  // Events against the tracked slips, each within the slip's own span of slip_window_first
+  // and slip_window_last and of the same direction when directed. An isolated slip without
+  // its event is missed, and an event left over is extra. A slip with another within the
+  // window may go without one, and an event in its span is not extra.
   function automatic string compare_slips(input string what, ref longint event_cycle[$],
                                           ref bit event_negative[$], input bit directed,
                                           input longint window, output int matched,
@@ -204,8 +287,8 @@
       bit found = 1'b0;
       foreach (event_cycle[e])
         if (!found && !used[e] && (!directed || event_negative[e] == tracked_slip_negative[t])
-            && event_cycle[e] >= tracked_slip_cycle[t] - window
-            && event_cycle[e] <= tracked_slip_cycle[t] + window) begin
+            && event_cycle[e] >= slip_window_first[t]
+            && event_cycle[e] <= slip_window_last[t]) begin
           used[e] = 1'b1;
           found = 1'b1;
         end
@@ -227,8 +310,8 @@
       if (!used[e]) begin
         bit near_crowded = 1'b0;
         foreach (tracked_slip_cycle[t])
-          if (event_cycle[e] >= tracked_slip_cycle[t] - window
-              && event_cycle[e] <= tracked_slip_cycle[t] + window && crowded_slip(t, window))
+          if (event_cycle[e] >= slip_window_first[t] && event_cycle[e] <= slip_window_last[t]
+              && crowded_slip(t, window))
             near_crowded = 1'b1;
         if (near_crowded) begin
           merged++;
@@ -257,13 +340,6 @@
     real lock_level;
     real lock_low;
   } slip_tally_t;
-
-  // tuser slip marks, at the cycle of the slip step that raised them, and decoded-bit flips
-  // at the cycle their beat entered
-  longint mark_cycle[$];
-  bit mark_negative[$];
-  longint flip_cycle[$];
-  bit flip_negative[$];
 
   // Natural slips with SLIP_SH, LOCK_SH and ERASE_THR at their reset values, counted by the
   // testbench from the carrier phase and from the decoded bits, against the block's slip
@@ -308,25 +384,12 @@
     tick(settle);
 
     // count from a quiet point to a quiet point, so no slip straddles either end
-    slip_trace_equilibrium = lcr_tb_stream_equilibrium(stream);
-    lock_avg_shift = int'(lock_cfg[3:0]);
-    lock_avg_a = 0.0;
-    lock_avg_b = 0.0;
-    lock_samples = 0;
-    lock_trace_start = dut.dec_locked === 1'b1;
-    lock_trace_last = lock_trace_start;
-    lock_change_cycle.delete();
-    slip_trace = 1'b1;
+    start_slip_trace(lock_cfg);
     wait_slip_quiet(blocks, "start");
     read(R_CNT_SLIP_POS, pos0);
     read(R_CNT_SLIP_NEG, neg0);
     read(R_CNT_LOCK_LOSS, loss0);
-    tracked_slip_cycle.delete();
-    tracked_slip_negative.delete();
-    slip_event_cycle.delete();
-    slip_event_negative.delete();
-    scoreboard.slip_beat_cycle.delete();
-    scoreboard.slip_beat_negative.delete();
+    clear_slip_trace();
     scoreboard.error_seq.delete();
     scoreboard.error_lane.delete();
     scoreboard.bits_checked = 0;
@@ -349,13 +412,7 @@
     read(R_CNT_SLIP_NEG, neg1);
     read(R_CNT_LOCK_LOSS, loss1);
 
-    // a beat carries the mark of the slip found six cycles after it entered
-    mark_cycle.delete();
-    mark_negative.delete();
-    foreach (scoreboard.slip_beat_cycle[k]) begin
-      mark_cycle.push_back(scoreboard.slip_beat_cycle[k] + 6);
-      mark_negative.push_back(scoreboard.slip_beat_negative[k]);
-    end
+    collect_slip_marks();
 
     tally = '{default: 0};
     tally.symbols = last_symbol - first_symbol + 1;
@@ -441,15 +498,17 @@
     linewidth = linewidth_given ? linewidth_hz : LINEWIDTH_SHARE * blt * SYMBOL_RATE;
     natural_slips(linewidth, tally);
     window = 4 << tally.slip_sh;
+    slip_windows_flips();
     flip_cases = compare_slips("a decoded-bit flip", flip_cycle, flip_negative, 1'b0, window,
                                flips_matched, flips_missed, flips_missed_locked, flips_merged,
                                flips_extra);
+    slip_windows_around(window);
     cases = compare_slips("a count", mark_cycle, mark_negative, 1'b1, window, matched, missed,
                           missed_locked, merged, extra);
     check(tally.tracked_pos + tally.tracked_neg >= 10,
           $sformatf("only %0d natural slips in the run", tally.tracked_pos + tally.tracked_neg));
-    // The bits flip while the phase error is past pi/2 and the tracker moves at 3 pi/4, so a
-    // flip without a slip is an excursion that turned back, and only missing flips fail.
+    // A flip without a slip is an excursion past pi/2 that turned back, so only missing
+    // flips fail.
     check(flips_missed == 0,
           $sformatf("%0d isolated slips of the carrier phase not in the decoded bits;%s",
                     flips_missed, flip_cases));
@@ -463,4 +522,31 @@
         tally.tracked_neg, tally.crowded, window, tally.flips, flips_extra, tally.counted_pos,
         tally.counted_neg, matched, missed, missed_locked, merged, extra, tally.lock_level,
         tally.lock_low, tally.lock_losses);
+  endtask
+
+  // Slip counts of a run with no slips made on purpose, judged by the same rule as the
+  // phasenoise test. A count with no slip of the carrier within W blocks fails the run, and
+  // so does an isolated slip that was not counted.
+  task automatic check_slip_counts(input bit [31:0] lock_cfg, input int counted_pos,
+                                   input int counted_neg, output string text);
+    int matched, missed, missed_locked, merged, extra, tracked_neg;
+    longint window = 4 << field_get(lock_cfg, F_LOCK_SLIP_SH);
+    string cases;
+
+    collect_slip_marks();
+    slip_windows_around(window);
+    cases = compare_slips("a count", mark_cycle, mark_negative, 1'b1, window, matched, missed,
+                          missed_locked, merged, extra);
+    foreach (tracked_slip_negative[k]) tracked_neg += tracked_slip_negative[k];
+    check(mark_cycle.size() == counted_pos + counted_neg,
+          $sformatf("%0d tuser slip marks, the counters %0d", mark_cycle.size(),
+                    counted_pos + counted_neg));
+    check(missed == 0 && extra == 0,
+          $sformatf("block counted %0d positive and %0d negative slips, the carrier made %0d and %0d: %0d isolated slips missed, %0d extra counts;%s",
+                    counted_pos, counted_neg, tracked_slip_cycle.size() - tracked_neg,
+                    tracked_neg, missed, extra, cases));
+    text = $sformatf(
+        "SLIP_SH %0d: carrier slips %0d positive and %0d negative, block counted %0d and %0d: %0d matched, %0d missed, %0d merged, %0d extra",
+        field_get(lock_cfg, F_LOCK_SLIP_SH), tracked_slip_cycle.size() - tracked_neg,
+        tracked_neg, counted_pos, counted_neg, matched, missed, merged, extra);
   endtask
