@@ -63,6 +63,7 @@ module lcr_csr_shadow #(
   localparam integer WORD_W = LCR_APB_ADDR_W - 2;
   localparam integer RST_AGC_TARGET_INT = lcr_rst_agc_target(LANES);
   localparam [LCR_LOG_W-1:0] RST_AGC_TARGET = RST_AGC_TARGET_INT[LCR_LOG_W-1:0];
+  localparam [31:0] RST_LOCK_CFG = lcr_rst_lock_cfg(LANES);
 
   localparam [WORD_W-1:0] WORD_LOOP_CFG = LCR_REG_LOOP_CFG[LCR_APB_ADDR_W-1:2];
   localparam [WORD_W-1:0] WORD_KP_ACQ = LCR_REG_KP_ACQ[LCR_APB_ADDR_W-1:2];
@@ -142,10 +143,10 @@ module lcr_csr_shadow #(
       csr_agc_mu_trk   <= LCR_RST_AGC_LOOP[LCR_AGC_MU_TRK_LSB+:4];
       csr_agc_tol      <= LCR_RST_AGC_LOOP[LCR_AGC_TOL_LSB+:8];
       csr_agc_settle_n <= LCR_RST_AGC_LOOP[LCR_AGC_SETTLE_LSB+:16];
-      csr_lock_sh      <= LCR_RST_LOCK_CFG[LCR_LOCK_SH_LSB+:4];
-      csr_slip_sh      <= LCR_RST_LOCK_CFG[LCR_SLIP_SH_LSB+:4];
-      csr_lock_on      <= LCR_RST_LOCK_CFG[LCR_LOCK_ON_LSB+:8];
-      csr_lock_off     <= LCR_RST_LOCK_CFG[LCR_LOCK_OFF_LSB+:8];
+      csr_lock_sh      <= RST_LOCK_CFG[LCR_LOCK_SH_LSB+:4];
+      csr_slip_sh      <= RST_LOCK_CFG[LCR_SLIP_SH_LSB+:4];
+      csr_lock_on      <= RST_LOCK_CFG[LCR_LOCK_ON_LSB+:8];
+      csr_lock_off     <= RST_LOCK_CFG[LCR_LOCK_OFF_LSB+:8];
       csr_soft_scale   <= LCR_RST_DECIDE_CFG[LCR_SOFT_SCALE_LSB+:8];
       csr_erase_thr    <= LCR_RST_DECIDE_CFG[LCR_ERASE_THR_LSB+:4];
     end else if (csr_write_done) begin

@@ -242,7 +242,9 @@ module lcr_decide #(
   };
 
   // edge 8
-  lcr_lockdet u_lockdet (
+  lcr_lockdet #(
+      .LANES(LANES)
+  ) u_lockdet (
       .clk                 (clk),
       .rst_n               (rst_n),
       .dec_valid_s7        (dec_valid_s7),

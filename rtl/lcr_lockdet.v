@@ -5,7 +5,9 @@
 // detector with its direction. The slip is counted when SR comes back to zero or above with
 // SI still on the far side, even if the lock flag dropped in between.
 
-module lcr_lockdet (
+module lcr_lockdet #(
+    parameter integer LANES = 32
+) (
     input wire clk,
     input wire rst_n,
 
@@ -42,6 +44,7 @@ module lcr_lockdet (
   localparam integer LEVEL_W = ACC_W + 9;
   localparam integer FILL_W = LCR_LOCK_FILL_W;
   localparam integer GUARD_SH = 4;
+  localparam [31:0] RST_LOCK_CFG = lcr_rst_lock_cfg(LANES);
 
   // active copies of LOCK_CFG
   wire [3:0] lock_sh;
@@ -54,10 +57,10 @@ module lcr_lockdet (
   lcr_commit_reg #(
       .WIDTH(24),
       .RESET_VALUE({
-        LCR_RST_LOCK_CFG[LCR_LOCK_SH_LSB+:4],
-        LCR_RST_LOCK_CFG[LCR_SLIP_SH_LSB+:4],
-        LCR_RST_LOCK_CFG[LCR_LOCK_ON_LSB+:8],
-        LCR_RST_LOCK_CFG[LCR_LOCK_OFF_LSB+:8]
+        RST_LOCK_CFG[LCR_LOCK_SH_LSB+:4],
+        RST_LOCK_CFG[LCR_SLIP_SH_LSB+:4],
+        RST_LOCK_CFG[LCR_LOCK_ON_LSB+:8],
+        RST_LOCK_CFG[LCR_LOCK_OFF_LSB+:8]
       })
   ) u_lock_cfg (
       .clk   (clk),

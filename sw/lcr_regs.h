@@ -82,6 +82,8 @@
 /* AGC_TARGET resets to 64 (12 + log2 N) for N lanes: 0x440 at 32 as here, 0x3C0 at 8 */
 #define LCR_AGC_TARGET_RESET 0x00000440u
 #define LCR_AGC_LOOP_RESET 0x00403062u
+/* LOCK_CFG resets with SLIP_SH 3 + log2 (32 / N) for N lanes: 0x00408038 at 32 as here,
+   0x00408048 at 16, 0x00408058 at 8 */
 #define LCR_LOCK_CFG_RESET 0x00408038u
 #define LCR_DECIDE_CFG_RESET 0x00000080u
 #define LCR_FADE_CFG_RESET 0x00F31555u

@@ -139,13 +139,19 @@ localparam [31:0] LCR_RST_GEAR_DWELL = 32'h0000_0400;
 localparam [31:0] LCR_RST_ACQ_TIMEOUT = 32'h0000_0000;
 localparam [31:0] LCR_RST_UNLOCK_N = 32'h0000_0100;
 localparam [31:0] LCR_RST_AGC_LOOP = 32'h0040_3062;    // settle 64, tol 48, mu 6 and 2
-localparam [31:0] LCR_RST_LOCK_CFG = 32'h0040_8038;    // off 0.25, on 0.5, slip 3, lock 8
 localparam [31:0] LCR_RST_DECIDE_CFG = 32'h0000_0080;  // scale 128, threshold 0
 
 // AGC_TARGET resets to unit power per symbol, 64 (12 + log2 N), which is 0x440 for 32 lanes
 function integer lcr_rst_agc_target;
   input integer lanes;
   lcr_rst_agc_target = 64 * (12 + $clog2(lanes));
+endfunction
+
+// LOCK_CFG resets to off 0.25, on 0.5 and lock 8, with SLIP_SH 3 + log2 (32 / N) so that
+// the slip average spans about 256 symbols (0x00408038 for 32 lanes, 0x00408058 for 8)
+function [31:0] lcr_rst_lock_cfg;
+  input integer lanes;
+  lcr_rst_lock_cfg = 32'h0040_8008 | ((8 - $clog2(lanes)) << LCR_SLIP_SH_LSB);
 endfunction
 
 // FADE_CFG, FADE_EXIT, HOLD_CFG
