@@ -13,10 +13,14 @@
 
   // Pi rotations of the NCO against the channel's carrier, from the phase monitor's tracker.
   // Every move of its equilibrium by a half cycle is one slip, upward being positive. Each
-  // slip also keeps the cycle in which the phase error last passed pi/2 on its way there.
+  // slip also keeps the cycle in which the phase error passed pi/2 on its way there, the
+  // first such crossing since it was last within pi/4 of the equilibrium. Lane 0 can dip
+  // back under pi/2 for a few blocks after the bits have turned, so the last crossing alone
+  // can come after the flip.
   bit slip_trace;
   int slip_trace_equilibrium;
-  longint slip_trace_inside;
+  bit slip_trace_near;
+  longint slip_trace_crossing;
   longint tracked_slip_cycle[$];
   bit tracked_slip_negative[$];
   longint tracked_slip_crossing[$];
@@ -29,10 +33,15 @@
       while (equilibrium != slip_trace_equilibrium) begin
         tracked_slip_cycle.push_back(cycle);
         tracked_slip_negative.push_back(equilibrium < slip_trace_equilibrium);
-        tracked_slip_crossing.push_back(slip_trace_inside + 1);
+        tracked_slip_crossing.push_back(slip_trace_crossing);
         slip_trace_equilibrium += equilibrium > slip_trace_equilibrium ? 1 : -1;
       end
-      if (magnitude(phase_offset) <= 0.25) slip_trace_inside = cycle;
+      if (magnitude(phase_offset) <= 0.125) begin
+        slip_trace_near = 1'b1;
+      end else if (slip_trace_near && magnitude(phase_offset) > 0.25) begin
+        slip_trace_near = 1'b0;
+        slip_trace_crossing = cycle;
+      end
     end
   end
 
@@ -90,7 +99,8 @@
   // counters
   task automatic start_slip_trace(input bit [31:0] lock_cfg);
     slip_trace_equilibrium = lcr_tb_stream_equilibrium(stream);
-    slip_trace_inside = cycle;
+    slip_trace_near = 1'b1;
+    slip_trace_crossing = cycle;
     lock_avg_shift = int'(lock_cfg[3:0]);
     lock_avg_a = 0.0;
     lock_avg_b = 0.0;
@@ -150,7 +160,7 @@
   endfunction
 
   // The decoded bits turn as the phase error passes pi/2, and the flip detector sees that
-  // within 2 * AMBIGUITY_SPAN symbols, so a slip's flip is looked for from its last pi/2
+  // within 2 * AMBIGUITY_SPAN symbols, so a slip's flip is looked for from its pi/2
   // crossing to the tracked slip with that many symbols of slack on each side. The phase
   // monitor reads the beat sent 3 cycles earlier, and both ends are moved back by that.
   function automatic void slip_windows_flips();
@@ -438,8 +448,9 @@
     end
 
     foreach (tracked_slip_cycle[k])
-      $display("carrier slip %s at cycle %0d", tracked_slip_negative[k] ? "negative" : "positive",
-               tracked_slip_cycle[k]);
+      $display("carrier slip %s at cycle %0d, phase error past pi/2 from cycle %0d",
+               tracked_slip_negative[k] ? "negative" : "positive", tracked_slip_cycle[k],
+               tracked_slip_crossing[k]);
     foreach (mark_cycle[k])
       $display("block slip %s at cycle %0d", mark_negative[k] ? "negative" : "positive",
                mark_cycle[k]);

@@ -37,7 +37,9 @@ TB_COMMAND = $(if $(XINIT),\
 #   variance: the loop error decorrelates in about 1 / (2 BLT) symbols, so 2^20 symbols
 #     hold at least 1000 independent samples and the estimate spreads by about 0.2 dB,
 #     a fifth of the 1 dB window;
-#   variance at -5 dB: lock must hold over 2^22 symbols, slips are reported;
+#   variance at -5 dB: lock must hold over 2^22 symbols. At every Es/N0 each slip count
+#     needs a slip of the carrier within 4 * 2^SLIP_SH blocks, and each isolated slip a
+#     count, as in phasenoise;
 #   acquire: lock within 2^18 symbols of AGC settling from either end of the range, every
 #     cycle equal to the model (the 20-seed sweep runs without the model);
 #   doppler, handoff, clamp and misc: directed, exact to the edge, no statistics;
@@ -56,8 +58,9 @@ TB_COMMAND = $(if $(XINIT),\
 #   phasenoise: natural slips from laser phase noise at -5 dB with the reset slip settings,
 #     at least ten per run and lock held, with lock thresholds set for the lock statistic
 #     that phase noise leaves. Each slip with no other within 4 * 2^SLIP_SH blocks (32 at
-#     reset) must flip the decoded bits and be counted once with its direction within that
-#     window, in the counters and the tuser marks, and no count may lack a slip. The runs
+#     reset) must flip the decoded bits between its pi/2 crossing and the slip itself, with
+#     8 blocks of slack for the flip detector, and be counted once with its direction within
+#     that window, in the counters and the tuser marks, and no count may lack a slip. The runs
 #     take about 60 s (BLT 0.001, 2^24 symbols) and 90 s (BLT 0.0005, 2^25 symbols).
 TB_TESTS := smoke_1 xinit_2 latency_1 errors_1 reset_1 pullin_5 pullin_10 \
   variance_1 variance_2 variance_3 variance_4 variance_5 \
@@ -93,14 +96,15 @@ TB_RUN_phasenoise_16 := TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NS
 # issues. test-top reports them apart, and fails if one of them passes, so the list is
 # kept current. slips_10 misses 2 of its 3 slips and counts 4 that did not happen,
 # phasenoise_1 misses one isolated slip with lock held, and phasenoise_16 counts all of
-# its slips but loses lock 5 times and finds 6 of them late in the decoded bits.
+# its slips but loses lock 5 times.
 TB_KNOWN_FAIL := slips_10 phasenoise_1 phasenoise_16
 
 # Runs of the 8-lane build, which is the size that goes through layout and netlist
 # simulation, with the bounds above. Offsets are in Hz at 768 MBaud: the pull-in from
 # 2.5 MHz takes as many symbols by (8) as 10 MHz does at 32 lanes, and 75 MHz is the
 # same share of fs/4 as 300 MHz at 32 lanes. At -5 dB 2^20 symbols keep lock over as
-# many clocks as 2^22 do at 32 lanes.
+# many clocks as 2^22 do at 32 lanes, and the reset SLIP_SH of 5 averages over the same
+# 256 symbols as 3 does at 32 lanes.
 TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
   lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
   lanes8_acquire_4 lanes8_doppler_1 lanes8_handoff_1 lanes8_clamp_1 lanes8_fade_11 \
