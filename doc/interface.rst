@@ -225,6 +225,8 @@ settles near ``cos(2 phi) rho / (1 + rho)`` in lock, because the AGC sets the to
 of signal and noise to one (rho is Es/N0). The reset thresholds (0.5 and 0.25) gain lock
 from about +1 dB up and hold it down to about -3 dB. For lower Es/N0 firmware programs
 them for the operating point, and the tests use 0.6 and 0.3 of ``rho / (1 + rho)``.
+The phasenoise test takes them of 0.75 of that value, because laser phase noise lowers the
+lock statistic by about that factor (LOCK_ON 28 and LOCK_OFF 14 at -5 dB).
 After every entry to PLL_ACQ the detectors are cleared one clock later, and the lock
 flag can rise no earlier than at the update after the 2^LOCK_SH-th one since the clear.
 The sequencer sees it one valid slot after that, so lock is seen no earlier than the
@@ -319,15 +321,16 @@ slip detectors). The count goes to CNT_SLIP_POS or CNT_SLIP_NEG, raises
 ``INT_STATUS.SLIP`` and marks the next valid beat with ``slip`` and, for a negative slip,
 ``slip_negative``. A positive slip is one in which the phase error grew through pi/2.
 Because SR and SI average over about 2^SLIP_SH blocks, the count comes some blocks after
-the carrier slipped. At the reset SLIP_SH of 3 the delay in the runs below was 12 blocks
-at the median and 6 to 30 blocks in all.
+the carrier slipped. At the reset SLIP_SH of 3 with 32 lanes the delay in the runs below
+was 12 blocks at the median and 6 to 30 blocks in all.
 
 The estimator is meant to count every slip of the carrier once, with its direction, while
 lock is held at Es/N0 from -5 dB up, at BLT 0.0005 and 0.001, with the reset SLIP_SH. A
 slip of the carrier is a move of the loop to the other BPSK point, which the testbench
 finds from the channel's phase against the NCO and which flips the pi ambiguity of the
 decoded bits. The averages forget all but 2 % of their past in four time constants, so
-counts are judged within a window of W = 4 * 2^SLIP_SH blocks (32 at reset):
+counts are judged within a window of W = 4 * 2^SLIP_SH blocks. At reset that is 32
+blocks with 32 lanes and 128 blocks with 8 lanes, 1024 symbols in both:
 
 * a slip with no other slip within W blocks is counted exactly once, with its direction,
   within W blocks of it;
@@ -340,9 +343,15 @@ The ``phasenoise`` test checks exactly this, with laser phase noise in the chann
 natural slips at -5 dB. Phase noise lowers the lock statistic to about
 ``E[cos 2 phi] rho / (1 + rho)``. In the runs below it averaged 0.18 at BLT 0.001 and
 0.19 at BLT 0.0005, where runs without phase noise (``LINEWIDTH_HZ=0``) give 0.236 and
-0.239. The test therefore takes the usual thresholds (0.6 and 0.3) of 0.75 of
-``rho / (1 + rho)``, which gives LOCK_ON 28 and LOCK_OFF 14 at -5 dB, as firmware that
-knows its laser would.
+0.239, hence the lower lock thresholds of that test.
+
+The ``variance`` test judges the block's counts by the same rule at every Es/N0, without
+phase noise, where a correct block counts no slip at all. This is what the per-N reset
+of SLIP_SH fixed. With SLIP_SH 3 at 8 lanes the average spans only 64 symbols, and
+``make sim TEST=variance SEED=5 BLT=0.0005 ESN0_DB=-5 NSYM=1048576 LANES=8 SLIP_SH=3``
+counts 2 positive and 2 negative slips with no slip of the carrier, so it fails. At the
+reset SLIP_SH of 5 the same run (``lanes8_variance_5``) counts none and passes, and so
+does ``variance_5`` at 32 lanes.
 
 The counts meet the tolerance in 4 of the 10 runs (seeds 16, 17, 18 and 20). At BLT 0.0005
 the block counted all 73 slips of the five seeds and made one false count. At BLT 0.001 it
@@ -391,13 +400,18 @@ clock, and they agree. At BLT 0.001
 (``make sim TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM=16777216``) lock
 was held and the run fails only on the one missed slip. At BLT 0.0005
 (``make sim TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432``) every
-slip was counted, but the run fails on its five lock losses and on six slips that the
-testbench's decoded-bit check does not find within W.
+slip was counted, but the run fails on its five lock losses.
 
-That check fails in 9 of the 10 runs, for 1 to 6 slips each, and in seed 16 only one of
-the six falls in a lock loss. The decoded bits flip when the phase error passes pi/2, and
-the tracker places the slip where it passes 3 pi/4. In a slow slip the two can lie more
-than W apart (149 blocks for one slip of seed 3).
+The decoded bits flip when the phase error passes pi/2, while the tracker places the slip
+where it passes 3 pi/4. In a slow slip the two lie far apart (up to 91 blocks in the two
+CI runs, 33 on average, and 149 for one slip of seed 3), so the decoded-bit check does not
+use W. It looks for the flip from the pi/2 crossing to the tracked slip, with 8 blocks of
+slack on each side because the testbench finds a flip from an average over 128 symbols
+(4 blocks). The crossing is the first one since the phase error was last within pi/4 of
+its old point. Lane 0 can dip back under pi/2 for a few blocks after the bits have turned,
+as it did by 0.003 cycles in seed 1, and the last crossing alone would then come after the
+flip. A slip with no flip in that span fails the run. Both CI runs find every slip in
+their decoded bits.
 
 48-bit values
 -------------

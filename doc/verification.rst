@@ -59,8 +59,10 @@ reset        reset mid-traffic and an access and a beat in the      reset rules
              first cycle after it, reset during pull-in
 pullin       PLL alone at BLT 0.001 from 5 and 10 MHz, against (8)  4, row 1
 variance     phase-error variance against (12) at BLT 0.0005 and    3, rows 2 and 9
-             0.001, Es/N0 0 to 10 dB; slips at -5 dB over 2^22
-             symbols
+             0.001, Es/N0 0 to 10 dB, lock held at -5 dB over       slip counts
+             2^22 symbols, and at every Es/N0 the block's slip      (``interface.rst``)
+             counts matched to slips of the carrier within W, so
+             a false count fails the run
 acquire      FLL acquisition from plus and minus 300 MHz at 10 dB,  2, row 8
              lock within 2^18 symbols of AGC settling; the sweep
              (``make acquire-sweep``) runs 20 seeds over the range
@@ -96,8 +98,9 @@ phasenoise   natural slips from laser phase noise at -5 dB, BLT     slip counts
              thresholds set for phase noise, at least ten slips
              per run with lock held: every slip with no other
              within 4 * 2^SLIP_SH blocks (32 at reset) seen in the
-             decoded bits and counted once with its direction, in
-             the counters and the tuser marks, and no count
+             decoded bits between its pi/2 crossing and the
+             tracked slip, and counted once with its direction,
+             in the counters and the tuser marks, and no count
              without a slip
 ===========  =====================================================  =================
 
@@ -117,8 +120,7 @@ the others, and a listed run that starts to pass fails the suite, so the list ca
 stale. The listed runs are those of the slip estimator. In ``slips_10`` at -10 dB, below
 the estimator's range, the block misses 2 of 3 natural slips and counts 4 that did not
 happen. At -5 dB ``phasenoise_1`` misses one of its 16 slips with lock held, and
-``phasenoise_16`` counts all 19 of its slips but loses lock 5 times, and the testbench
-finds 6 of its slips in the decoded bits later than the window allows (``interface.rst``
+``phasenoise_16`` counts all 19 of its slips but loses lock 5 times (``interface.rst``
 gives the figures). The runs still compare the RTL with the model every clock, and they
 agree.
 
@@ -149,6 +151,7 @@ reset            reset mid-traffic with an access and a beat in the first cycle 
 pullin           PLL alone from 2.5 MHz at BLT 0.001, 176,000 symbols by (8), the same
                  count as 10 MHz at 32 lanes
 variance         BLT 0.001 at 10 dB over 2^20 symbols, and lock held at -5 dB over 2^20
+                 with no false slip count at the reset SLIP_SH of 5
 acquire          plus and minus 75 MHz, the same share of fs/4 as 300 MHz at 32 lanes
 doppler, clamp,  as at 32 lanes, with offsets, clamps and ramps scaled
 handoff, fade,
