@@ -27,6 +27,7 @@ rtl/lcr_pll_seq.v
 rtl/lcr_pll_error.v
 rtl/lcr_pll_filter.v
 rtl/lcr_pll.v
+rtl/lcr_lock_compare.v
 rtl/lcr_lockdet.v
 rtl/lcr_obuf.v
 rtl/lcr_decide.v

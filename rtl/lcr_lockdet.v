@@ -39,7 +39,6 @@ module lcr_lockdet (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ACC_W = LCR_LOCK_ACC_W;
-  localparam integer LEVEL_W = ACC_W + 9;
   localparam integer FILL_W = LCR_LOCK_FILL_W;
   localparam integer GUARD_SH = 4;
 
@@ -121,14 +120,21 @@ module lcr_lockdet (
   wire [ACC_W-1:0] si_next = average(dec_si, target_c, slip_sh);
 
   // lock hysteresis on the averages before the update
-  wire signed [LEVEL_W-1:0] la_level = {dec_la[ACC_W-1], dec_la, 8'd0};
-  wire signed [LEVEL_W-1:0] lb_wide = {{9{dec_lb[ACC_W-1]}}, dec_lb};
-  wire signed [LEVEL_W-1:0] on_level = $signed({{(LEVEL_W - 8) {1'b0}}, lock_on}) * lb_wide;
-  wire signed [LEVEL_W-1:0] off_level = $signed({{(LEVEL_W - 8) {1'b0}}, lock_off}) * lb_wide;
+  wire above_on;
+  wire above_off;
+
+  lcr_lock_compare u_lock_compare (
+      .dec_la       (dec_la),
+      .dec_lb       (dec_lb),
+      .lock_on      (lock_on),
+      .lock_off     (lock_off),
+      .dec_above_on (above_on),
+      .dec_above_off(above_off)
+  );
 
   wire lb_positive = !dec_lb[ACC_W-1] && (|dec_lb);
-  wire lock_set = lock_filled && lb_positive && (la_level >= on_level);
-  wire lock_keep = la_level >= off_level;
+  wire lock_set = lock_filled && lb_positive && above_on;
+  wire lock_keep = above_off;
   wire locked_next = dec_locked ? lock_keep : lock_set;
 
   // crossings of the negative real axis

@@ -41,7 +41,7 @@ EQUIV_PARTS_lcr_fll := lcr_fll_pair:120 lcr_fll_group:120 lcr_fll_window:120:LAN
 EQUIV_PARTS_lcr_pll_error := lcr_pll_det:300
 EQUIV_PARTS_lcr_pll_filter := lcr_pll_comp:300:LANES=$(LAYOUT_LANES),SUM_W=17 \
   lcr_pll_rows:300 lcr_pll_branch:300:SUM_W=17 lcr_pll_loop:300:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
-EQUIV_PARTS_lcr_decide := lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
+EQUIV_PARTS_lcr_decide := lcr_lock_compare:300 lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
 
 # Parts whose proof against the RTL gave no answer in the equivalence checker can be
 # proved by the open flow instead, by module name in any unit.
