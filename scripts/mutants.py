@@ -210,7 +210,7 @@ def test_command(run, folder):
 # modules that a mutated module reads, for the equivalence proof
 EQY_DEPENDS = {
     "lcr_rotator": ["rtl/lcr_sincos_rom.v"],
-    "lcr_lockdet": ["rtl/lcr_commit_reg.v"],
+    "lcr_lockdet": ["rtl/lcr_commit_reg.v", "rtl/lcr_lock_compare.v"],
 }
 
 
