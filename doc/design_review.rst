@@ -213,3 +213,44 @@ it. Each covering test or run named here exists. The simulation runs are part of
      - The lock flag can rise only once LA and LB hold 2^LOCK_SH updates since the clear.
        ACQ_TIMEOUT must then exceed 2^LOCK_SH + 1 blocks.
      - ``make sim TEST=fade SEED=13 ESN0_DB=6 LANES=8`` (failed before the change)
+   * - 25
+     - Review of row 21: at the reset SLIP_SH of 6 a natural slip at -5 dB passes faster
+       than the 64-block average can follow, so the vector never crosses, while a short
+       average lets noise near the origin arm and count.
+     - high
+     - Reset SLIP_SH 3, with arming only where the new SR lies at least LB / 16 left of
+       the origin.
+     - ``make sim TEST=phasenoise`` at BLT 0.001 and 0.0005 (known failures, figures in
+       the interface)
+   * - 26
+     - Review of row 25: an 8-lane build at -5 dB with SLIP_SH 3 averages over 64
+       symbols, and noise arms and counts 3 to 14 slips per 2^22 symbols with no slip of
+       the carrier. W is then shorter than the time the count takes.
+     - medium
+     - The reset SLIP_SH is 3 + log2 (32 / N), so the average spans 256 symbols and W
+       1024 symbols in every build.
+     - ``make sim TEST=variance SEED=5 BLT=0.0005 ESN0_DB=-5 LANES=8`` (counts judged,
+       fails at SLIP_SH 3)
+   * - 27
+     - Review of row 24: ACQ_TIMEOUT of 2^LOCK_SH + 2 is larger than the hold-off, as
+       first stated, yet times out one slot before lock can be seen, on every attempt.
+       A commit that raises LOCK_SH does the same to a timeout that used to work.
+     - low
+     - The interface states the first slot at which lock can be seen in PLL_ACQ and that
+       ACQ_TIMEOUT must cover the pull-in beyond it.
+     - none beyond the ACQ_TIMEOUT exit of ``make sim TEST=modes``
+   * - 28
+     - Review of row 21: a crossing and an exit are judged by the new position, so a jump
+       of the vector through the origin in one update can take the wrong side.
+     - medium
+     - None. The guard keeps arming away from the origin, where such jumps happen, and
+       the residual errors are part of the measured slip accuracy.
+     - ``make sim TEST=phasenoise``
+   * - 29
+     - Review of row 21: a fade during a slip makes the count depend on whether the
+       detector was armed when holdover began, and a slip mark pending when ENABLE is
+       cleared goes out on the first beat of the next stream.
+     - low
+     - None. Holdover erases those beats, and the stale mark is listed in the README's
+       known issues.
+     - not covered by a test
