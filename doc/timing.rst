@@ -24,21 +24,20 @@ estimated. Layout figures, which are real, are in the last section.
 ==========================================  ==============================================
 figure                                      value
 ==========================================  ==============================================
-cells                                       328,265
-registers                                   14,459
-area                                        3.69 mm^2
-setup slack beyond the 1.0 ns margin        +0.11 ns, so every path has at least 1.11 ns
-latest path                                 lcr_pll, the older part of D at edge 7 to nu
-loop recurrence (delta back to itself)      not among the latest paths, so above +0.23 ns
-                                            beyond the margin (at least 1.23 ns)
-detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above +0.23 ns
-                                            beyond the margin (at least 1.23 ns)
+cells                                       329,702
+registers                                   14,477
+area                                        3.71 mm^2
+setup slack beyond the 1.0 ns margin        +0.010 ns, so every path has at least 1.01 ns
+latest path                                 the loop recurrence, from the newest step's
+                                            digits ``pll_dq_one`` to ``pll_nu``, +0.011 ns
+detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above +0.168 ns
+                                            beyond the margin (at least 1.168 ns)
 ==========================================  ==============================================
 
-The estimate reports only its latest paths, so the recurrence and the detector path are
-bounded rather than measured there. lcr_pll synthesized alone at 32 lanes gave the
-recurrence itself, with the other paths cut, about 1.7 ns to spare (it met an 8.92 ns
-period with +0.22 ns).
+The estimate reports only its latest paths, so the detector path is bounded rather than
+measured there. The recurrence was +0.109 ns beyond the margin in an earlier run of the
+same loop RTL with four synthesis threads, against +0.011 ns with the two of this run, so
+the figure differed by about 0.1 ns between those two runs.
 
 Cells by unit, with each gate counted in the unit whose registers it feeds:
 
@@ -46,23 +45,20 @@ Cells by unit, with each gate counted in the unit whose registers it feeds:
 unit               cells
 =================  =======
 lcr_ingress          2,055
-lcr_agc             43,781
-lcr_doppler          4,692
-lcr_nco_rot         87,223
-lcr_fll             71,367
-lcr_pll             84,963
-lcr_pll_det         48,331  (within lcr_pll, 32 lanes)
-lcr_pll_loop        35,416  (within lcr_pll)
-lcr_decide          26,956
-lcr_csr              4,222
-top glue             3,006
+lcr_agc             43,729
+lcr_doppler          4,636
+lcr_nco_rot         87,059
+lcr_fll             71,930
+lcr_pll             85,971
+lcr_pll_det         48,250  (within lcr_pll, 32 lanes)
+lcr_pll_loop        32,442  (within lcr_pll)
+lcr_decide          27,105
+lcr_csr              4,226
+top glue             2,991
 =================  =======
 
-Before this work the block took 333,496 cells and met 10.42 ns by only 0.08 ns, with its
-worst paths in the FLL and the detector. lcr_decide lost its own squares (38,280 to
-26,956 cells), because lcr_pll now forms the lane products that the lock detector
-shares, and the FLL took narrower squares. lcr_pll grew by the prepared gain products
-and the wider filter sums.
+lcr_decide takes no squares of its own, because lcr_pll forms the lane products that the
+lock detector shares, and the FLL uses narrower squares.
 
 How it was closed
 -----------------
@@ -154,8 +150,7 @@ sits on the same clock tree as the reader, so it cannot change before its own cl
 latency plus its clock to Q. After clock tree synthesis the timer adds the reader's
 propagated latency at capture but no latency to a port delay, so the minimum input delay
 has to carry the driver's latency itself. We take the earliest register clock of any
-unit at the fast corner, rounded down to 0.14 ns, plus 0.1 ns of clock to Q. The lowest
-figure is 0.156 ns, in lcr_csr (the results below). The summary prints that latency for
+unit at the fast corner, rounded down to 0.14 ns, plus 0.1 ns of clock to Q. The summary prints that latency for
 every run, and a run below 0.14 ns means that the SDC has become optimistic for hold.
 The clock uncertainty still covers the skew between the two registers.
 
@@ -183,7 +178,8 @@ timing exceptions in the unit SDC.
 Results
 ~~~~~~~
 
-``make -j2 pnr-layout LAYOUT_CORES=2`` gave the figures below. Cells are the standard
+``make -j4 pnr`` gave the figures below, and proved every routed netlist equal to its
+RTL (``tools/README.rst``). Cells are the standard
 cell count of the flow's final report, without fill and decap cells, so they include the
 hold buffers. Every net is routed and the router reports no DRC violation in any run.
 The column "clock" is the earliest register clock at the fast corner.
@@ -195,16 +191,17 @@ lcr_ingress                 1,961        31,995  62 %         +0.079 ns   +0.588
 lcr_agc                    13,727       169,289  40 %         +0.136 ns   +0.519 ns   +0.769 ns   +0.165 ns   0.209 ns
 lcr_doppler                 6,551       103,729  47 %         +0.121 ns   +0.567 ns   +0.766 ns   +0.191 ns   0.174 ns
 lcr_nco_rot                24,423       266,394  38 %         +0.162 ns   +0.608 ns   +0.768 ns   +0.162 ns   0.203 ns
-lcr_fll                    23,675       262,950  38 %         +0.167 ns   +0.547 ns   +0.786 ns   +0.170 ns   0.217 ns
+lcr_fll                    23,239       261,219  38 %         +0.162 ns   +0.573 ns   +0.782 ns   +0.180 ns   0.210 ns
 lcr_pll: lcr_pll_error     13,389       147,933  39 %         +0.106 ns   +0.505 ns   +0.764 ns   +0.157 ns   0.197 ns
 lcr_pll: lcr_pll_filter    33,029       367,973  41 %         +0.057 ns   +0.500 ns   +0.778 ns   +0.164 ns   0.220 ns
-lcr_decide                 11,645       146,135  41 %         +0.161 ns   +0.567 ns   +0.775 ns   +0.174 ns   0.161 ns
-lcr_csr                     6,751        99,970  50 %         +0.104 ns   +0.572 ns   +0.763 ns   +0.165 ns   0.156 ns
+lcr_decide                 12,012       150,142  41 %         +0.132 ns   +0.525 ns   +0.776 ns   +0.177 ns   0.215 ns
+lcr_csr                     6,762        99,767  50 %         +0.098 ns   +0.587 ns   +0.756 ns   +0.171 ns   0.176 ns
 =========================  ======  ============  ===========  ==========  ==========  ==========  ==========  ========
 
 Every run meets timing at both corners and stays under 40,000 cells. The two halves of
 lcr_pll take 46,418 cells together, against 44,065 for the earlier RTL of lcr_pll as one
-run. The tightest setup slack is in lcr_pll_filter, whose loop recurrence stays short of
+run. The lowest fast-corner clock figure is 0.157 ns, in lcr_ingress, so the 0.14 ns
+taken by the port budgets holds for every run. The tightest setup slack is in lcr_pll_filter, whose loop recurrence stays short of
 the repair aim.
 
 The driver's latency in the minimum input delay was measured on its own, with the same
