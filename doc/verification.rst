@@ -275,7 +275,7 @@ points in ``dv/coverage/lcr_cover.sv`` are the sequencer states and transitions,
 holdover from and back to each state, gears and detectors, output-buffer levels, drops,
 missing beats, Doppler segments on time and late, a refused push, the hand-off, the
 clamp, fades, lock changes and slips in both directions. The run fails under 90 % or on
-a missed cover point. The last run measured 98.5 % of lines, 97.1 % of branches and 51 of
+a missed cover point. The last run measured 98.3 % of lines, 97.1 % of branches and 51 of
 51 cover points.
 
 Mutants
@@ -292,7 +292,9 @@ the original. Two rows whose copies did not build left the table, and a third le
 its line went with a generate branch of ``lcr_lane_phase`` that no row count reaches.
 Three more lines were drawn in their place. Later work on the timing rewrote six more
 rows' lines (one in ingress, one in the AGC, three in the register block and one in the
-FLL), and six lines were drawn in the same units in their place.
+FLL), and six lines were drawn in the same units in their place. The row on the old
+slip condition of lcr_lockdet left when the slip rule replaced that line, and one control
+line of lcr_decide was drawn in its place (row 41, in the output buffer's full flag).
 
 In the last run, 25 of the 30 rows were caught by a test, four were proved equal by
 ``eqy`` (saturation compares moved onto the limit value itself, which give the same
@@ -311,3 +313,28 @@ stream handshakes, the output buffer (count, order, stability under backpressure
 only when full), fixed latency, the commit window and marker, phase continuity of the
 NCO at every block boundary, and the loop invariants of lcr_pll (delta zero outside the
 tracking states, the integrator held).
+
+Release 1.0
+-----------
+
+Release 1.0 was checked on one build with these runs, each of which passed:
+
+=========================  ===================================================================
+run                        what it showed
+=========================  ===================================================================
+``bash .ci/run``           lint, the model self-checks, the unit testbenches, 42 top-level runs
+                           and the 20-seed acquisition sweep, elaboration, coverage, the three
+                           proofs and the 30 mutants, on a clean clone with an empty HOME
+``make synth``             96 MHz met at 32 lanes with 1.0 ns held back
+``make gls``               the smoke test on the 8-lane netlist from random and from unknown
+                           register values
+``make -j4 pnr``           every unit laid out at 8 lanes (lcr_pll in two runs), each under
+                           40,000 cells with no violation at either corner, and every routed
+                           netlist proved equal to its RTL
+=========================  ===================================================================
+
+The three runs in ``TB_KNOWN_FAIL`` failed as listed there, on slip counts and on lock
+at -5 dB under laser phase noise, and they are in the README's known issues. Not run for
+the release: the full-size netlist was neither laid out nor proved equal to the RTL, the
+netlist was simulated with the smoke test only, and no DRC or LVS deck beyond the
+router's own checks was run on the layouts.
