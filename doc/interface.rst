@@ -3,8 +3,8 @@ Interface
 
 looper-CR has one clock, one asynchronous active-low reset, a 512-bit input stream, a
 two-beat-wide output stream, an APB4 register port, a PPS input and an interrupt. This
-document is what a user of the block sees at its ports and registers. The arithmetic
-behind the output values is in ``architecture.rst``.
+document is what a user of the block sees at its ports and registers in release 1.0.
+The arithmetic behind the output values is in ``architecture.rst``.
 
 Ports
 -----
@@ -211,6 +211,10 @@ address     register               access  S     reset         fields
 0x110       OBS_GAIN               RO            0             [15:0] AGC gain G
 0x114       OBS_PHASE              RO            0             NCO phase, cycles, LSB 2^-32
 ==========  =====================  ======  ====  ============  ==========================
+
+ID is the same in every build and release. The block has no release register, and
+``sw/lcr_regs.h`` names the release whose map it holds (``LCR_RELEASE_MAJOR`` and
+``LCR_RELEASE_MINOR``).
 
 The reset value of AGC_TARGET is ``64 (12 + log2 N)``, unit power per symbol for the
 build's lane count, which is the 0x440 of the table for N = 32 and 0x3C0 for N = 8.

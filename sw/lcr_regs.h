@@ -5,6 +5,10 @@
 
 #include <stdint.h>
 
+/* release of the block that this map describes */
+#define LCR_RELEASE_MAJOR 1u
+#define LCR_RELEASE_MINOR 0u
+
 #define LCR_ID_VALUE 0x4C435201u
 
 /* register offsets */

@@ -7,6 +7,10 @@ offset of up to plus and minus 300 MHz with an FLL, tracks with a block-parallel
 whose loop delay is compensated, and sends out differentially decoded hard bits with
 4-bit soft values 8 clocks later.
 
+This is release 1.0. Every unit is laid out at 8 lanes and proved equal to its RTL, the
+full-size block meets 96 MHz with 1.0 ns held back, and the figures below come from this
+build. What is short of a target or not run is in the known issues at the end.
+
 ```
             +-----------+   +---------+   +-------------+   +----------+   +------------+
  s_axis --->| lcr_      |-->| lcr_agc |-->| lcr_nco_rot |-->| lcr_     |-->| output     |--> m_axis
@@ -43,7 +47,8 @@ whose loop delay is compensated, and sends out differentially decoded hard bits 
   held, every lane erased, a grace period after the fade and a holdover limit that
   reacquires on a lasting drop.
 - Differential decoding across lanes, beats and gaps, 4-bit soft values, erasures, an
-  I^2 - Q^2 lock detector with hysteresis and a slip estimator.
+  I^2 - Q^2 lock detector with hysteresis and a hold-off after each clear, and a slip
+  estimator that counts each slip with its direction.
 - Eight-beat output buffer with a two-beat-wide port, fixed latency of 8 clocks.
 - APB4 registers with shadow copies applied by COMMIT at a block boundary, event
   counters, interrupts and 48-bit snapshot reads. The software view is `sw/lcr_regs.h`.
@@ -59,7 +64,7 @@ make sim TEST=variance BLT=0.0005 ESN0_DB=10 NSYM=4194304
 make sim TEST=fade ESN0_DB=6 SEED=11
 make synth                               # full-size synthesis, 1.0 ns held back from 96 MHz
 make gls                                 # smoke test on the 8-lane netlist
-make -j4 pnr                             # layout of each 8-lane unit, and equivalence
+make -j4 pnr                             # layout of each 8-lane unit (lcr_pll in two halves), and equivalence
 build/lcr_ref --coeffs --blt 0.0005 --xi 0.7071
 build/lcr_ref --pll-only --blt 0.001 --df 10e6 --esn0 10 --report pullin
 ```
@@ -80,19 +85,20 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | target | requirement | measured | command |
 |---|---|---|---|
 | 1 latency | fixed, at most 16 clocks | 8 clocks for every beat unstalled; stalls of 1 to 8 clocks recovered, 8 drops counted, no drop in 21 sparse stalls | `make sim TEST=latency SEED=1 NSYM=640000` |
-| 2 acquisition | lock within 2^18 symbols of AGC settling, +-300 MHz, 10 dB, 20 seeds | 20 of 20; worst 126,208 symbols (seed 19, 268 MHz); +300 MHz seed 3: 73,952 | `make acquire-sweep`, `make sim TEST=acquire DF_MHZ=300 ESN0_DB=10 SEED=3` |
-| 3 tracking, BLT 0.0005 | within 1 dB of (12), 0 to 10 dB | +0.12, +0.04, -0.18, -0.56 dB at 0, 3, 6, 10 dB | `make sim TEST=variance BLT=0.0005 ESN0_DB=x NSYM=4194304 SEED=7 NOMODEL=1` |
-| 3 tracking, BLT 0.001 | within 1 dB of (12), 0 to 10 dB | +0.58, +0.60, +0.59, +0.41 dB at 0, 3, 6, 10 dB | `make sim TEST=variance BLT=0.001 ESN0_DB=x NSYM=4194304 SEED=7 NOMODEL=1` |
+| 2 acquisition | lock within 2^18 symbols of AGC settling, +-300 MHz, 10 dB, 20 seeds | 20 of 20; worst 133,344 symbols (seed 19, 268 MHz); +300 MHz seed 3: 81,792 | `make acquire-sweep`, `make sim TEST=acquire DF_MHZ=300 ESN0_DB=10 SEED=3` |
+| 3 tracking, BLT 0.0005 | within 1 dB of (12), 0 to 10 dB | +0.11, +0.03, -0.18, -0.56 dB at 0, 3, 6, 10 dB | `make sim TEST=variance BLT=0.0005 ESN0_DB=x NSYM=4194304 SEED=7 NOMODEL=1` |
+| 3 tracking, BLT 0.001 | within 1 dB of (12), 0 to 10 dB | +0.58, +0.60, +0.59, +0.40 dB at 0, 3, 6, 10 dB | `make sim TEST=variance BLT=0.001 ESN0_DB=x NSYM=4194304 SEED=7 NOMODEL=1` |
 | 3 low SNR | lock held at -5 dB, BLT 0.0005, slips counted over 2^22 symbols | lock held, 0 slips counted by the block and by the testbench | `make sim TEST=variance BLT=0.0005 ESN0_DB=-5 NSYM=4194304 SEED=9 NOMODEL=1` |
+| slip counts | every slip counted once with its direction within W, lock held, -5 dB and up (`doc/interface.rst`) | with laser phase noise at -5 dB over five seeds each: BLT 0.0005, 73 of 73 slips counted, 1 false count; BLT 0.001, 81 of 90, 9 missed, 2 false; lock lost in 9 of the 10 runs | `make sim TEST=phasenoise SEED=s BLT=b LINEWIDTH_HZ=l NSYM=n NOMODEL=1` (seeds and settings in `doc/interface.rst`) |
 | 4 pull-in, PLL alone, BLT 0.001 | within 2x of (8) | 5 MHz: 12.67 us against 14.36 us (0.88); 10 MHz: 69.66 us against 57.45 us (1.21) | `make sim TEST=pullin DF_MHZ=5` and `DF_MHZ=10` (BLT 0.001, 10 dB, seeds 21 and 22) |
 | 4 pull-in, serial loop of the reference | reported | 0.81 and 0.80 of (8) | `build/lcr_ref --pll-only --blt 0.001 --df 5e6 --esn0 10 --report pullin --model serial` |
-| 8 lanes, pull-in and tracking | reported | 2.5 MHz: 204.8 us against 229.8 us (0.89); -0.40 dB at BLT 0.001, 10 dB | `make sim TEST=pullin DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 SEED=5 LANES=8`, `make sim TEST=variance BLT=0.001 ESN0_DB=10 NSYM=1048576 SEED=1 LANES=8` |
-| clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.11 ns beyond it (synthesis layout estimate); recurrence and detector path above +0.23 ns beyond it; 328,265 cells, 3.69 mm^2 | `make synth` |
-| layout, 8-lane units | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, each run under 40,000 cells | all 8 units routed with no DRC violation and no negative slack; worst setup +0.058 ns (lcr_ingress, slow), worst hold +0.155 ns (lcr_pll, fast); lcr_pll has 44,064 cells, over the limit | `make -j4 pnr` |
-| equivalence, 8-lane units | every routed netlist proved equal to its RTL | 6 of 8 units proved from RTL to routed netlist; top of lcr_fll and lcr_pll_loop undecided (900 and 579 s) | `make -j4 pnr` |
+| 8 lanes, pull-in and tracking | reported | 2.5 MHz: 204.8 us against 229.8 us (0.89); -0.39 dB at BLT 0.001, 10 dB | `make sim TEST=pullin DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 SEED=5 LANES=8`, `make sim TEST=variance BLT=0.001 ESN0_DB=10 NSYM=1048576 SEED=1 LANES=8` |
+| clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.010 ns beyond it (synthesis layout estimate), the loop recurrence the latest path at +0.011 ns, the detector path above +0.168 ns; 329,702 cells, 3.71 mm^2 | `make synth` |
+| layout, 8-lane units | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, each run under 40,000 cells | all 9 runs (8 units, lcr_pll in two halves) routed with no DRC violation and no negative slack; worst setup +0.057 ns (lcr_pll_filter, slow), worst hold +0.157 ns (lcr_pll_error, fast); largest run 33,029 cells (lcr_pll_filter) | `make -j4 pnr` |
+| equivalence, 8-lane units | every routed netlist proved equal to its RTL | every run proved from RTL to routed netlist, 32 proofs, all by the equivalence checker, the longest 425 s of 1,200 (lcr_nco_rot) | `make -j4 pnr` |
 | netlist simulation | one top-level test on the layout-size netlist; control outputs known after reset from unknown values | smoke test at 8 lanes passes from random and from unknown register values, control outputs known from the first clock after reset, first beat equal to the model | `make gls` |
-| coverage | 90 % of lines and branches, the test plan's cover points | 98.5 % lines, 97.1 % branches, 51 of 51 cover points | `make coverage` |
-| formal | queue, commit handshake, output buffer | 3 of 3 proofs pass (register block by induction, buffer and queue bounded at 20 clocks) | `make formal` |
+| coverage | 90 % of lines and branches, the test plan's cover points | 98.3 % lines, 97.1 % branches, 51 of 51 cover points | `make coverage` |
+| formal | queue, commit handshake, output buffer | 3 of 3 proofs pass by k-induction, so at any depth: register block (depth 12), output buffer (6), Doppler queue (1) | `make formal` |
 | mutants | 30 one-line faults, at most two waived | 25 caught by a test, 4 proved equal by eqy, 1 waived | `make mutants` |
 
 The variance runs marked NOMODEL ran with the model compare switched off for speed; the
@@ -104,66 +110,75 @@ critical Es/N0 at BLT 0.0005 is -11.5 dB, where the reference observes about -8 
 ## Known issues
 
 Each line is a check that was not run, a target that was missed or a weakness that is
-known, with its reason. This build is not release 1.0, because `make pnr` fails and the
-slip estimator has a known failure (both below).
+known, with its reason. None of them corrupts data or hangs the block.
 
-- Slips are miscounted at low Es/N0, and the `slips` run fails (listed in
-  `TB_KNOWN_FAIL`, `make sim TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576`). The
-  estimator counts a slip when the averaged y^2 vector crosses the negative real axis.
-  A slip that completes within about ten blocks is averaged away at the reset SLIP_SH of
-  6, and a vector that wavers on the axis is counted back and forth. Over seeds 21 to 40
-  at -10 dB and BLT 0.001 (2^20 symbols each) the block matched 20 of 108 slips of the
-  carrier and counted 74 that did not happen. A rule that counts full turns of the
-  vector was tried and taken back: at SLIP_SH 4 it matched 32 and counted 453 false
-  ones, because at -10 dB the averaged vector passes near the origin. The `modes` test
-  checks forced slips each way with SLIP_SH 2, and at -5 dB the tracking run counts none
-  where the testbench sees none.
+- The slip estimator misses the stated accuracy at -5 dB, and its two natural-slip runs
+  fail (`phasenoise_1` and `phasenoise_16` in `TB_KNOWN_FAIL`). Two rules were tried
+  over five seeds at each bandwidth. A crossing that arms and a far-side exit that counts,
+  at SLIP_SH 6, matched 5 of 88 slips at BLT 0.001 and 13 of 33 at BLT 0.0005. The same
+  rule at SLIP_SH 3 with a guard on arming (this build) matched 81 of 90 and 73 of 73,
+  with 3 false counts in all. The misses are fast slips at BLT 0.001,
+  which leave only a short averaged vector near the origin, where the guard must ignore
+  it or count noise (`doc/interface.rst`, "Slip counts", has the figures per seed). In
+  `phasenoise_1` one slip is missed with lock held, and in `phasenoise_16` every slip is
+  counted but lock is lost 5 times.
+- Lock is lost at -5 dB under the laser phase noise of those runs (9 of 10 runs, up to
+  5 times each), even with thresholds lowered for the phase noise, because the lock
+  average falls near zero while the phase error dwells near pi/2. A slip that begins
+  while the flag is low is not counted, and the bits are erased until lock returns.
+- At -10 dB, below the estimator's range, slips are miscounted: `slips_10` (in
+  `TB_KNOWN_FAIL`, `make sim TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576`)
+  misses 2 of its 3 natural slips and counts 4 that did not happen.
+- A pi step of the carrier phase leaves y^2 unchanged, so it costs one decoded bit and no
+  slip is counted (`make sim TEST=pijump`). A slip mark pending when ENABLE is cleared
+  goes out on the first beat of the next stream, whose lanes are all erased.
 - The reset lock thresholds (0.5 and 0.25 of the lock statistic) gain lock from about
   +1 dB up and hold it down to about -3 dB. Below that, firmware sets them for the
   operating point, as the tests do (`doc/interface.rst`).
 - The reset AGC tolerance of 48 is set for 32 lanes. At 8 lanes the block power is
   noisier and the AGC may not settle at 0 dB and below with it, so the 8-lane runs
   program 96.
-- At 8 lanes the relock on the 2.4 dB signal left after a lasting 6 dB drop took
-  162,616 blocks (1.3 million symbols) in `make sim TEST=fade SEED=11 ESN0_DB=6 LANES=8`,
-  against 8,096 blocks at 32 lanes. The run passes because its waits scale with the lane
-  count, but the 8-lane acquisition at that Es/N0 has not been studied.
+- The relock after a lasting 6 dB drop (2.4 dB left) is paced by the FLL hand-off and
+  follows from the design, not from the lane count. Over seeds 11 to 30 it took 27,535
+  blocks (881,000 symbols) on average at 32 lanes and 77,614 blocks (621,000 symbols) at
+  8 lanes, with a spread as wide as the mean, because the estimates of a 2^14-symbol
+  window spread five times wider than FLL_THRESH there and two in a row must fall inside
+  it (`doc/architecture.rst`, `make sim TEST=fade ESN0_DB=6 SEED=s [LANES=8]`). The
+  windows count symbols, so 8 lanes take four times as many blocks. Seed 20 at 32 lanes
+  and seeds 21 and 30 at 8 lanes do not relock within the test's wait of 2.56 million
+  symbols and fail. CI runs seed 11 at both sizes and seed 13 at 8 lanes.
+- Since lock can rise only 2^LOCK_SH + 1 blocks after a clear, ACQ_TIMEOUT must be set
+  above that plus the pull-in, and a commit that raises LOCK_SH needs a larger timeout
+  with it (`doc/interface.rst`).
 - The loop recurrence and the detector path are bounded rather than measured by
-  `make synth`, because the synthesis estimate reports only its latest paths (both lie
-  more than 1.23 ns inside the clock). The design has 328,265 cells, about twice the
-  early estimate of 140,000 to 160,000, mostly in the rotators (87,000), the loop
-  (85,000) and the FLL (71,000).
+  `make synth`, because the synthesis estimate reports only its latest paths. The
+  recurrence was the latest path in this build, with +0.011 ns beyond the 1.0 ns margin,
+  where an earlier synthesis of the same loop RTL gave it +0.109 ns. The design has
+  329,702 cells, about twice the early estimate of 140,000 to 160,000, mostly in the
+  rotators (87,000), the loop (86,000) and the FLL (72,000).
 - The full-size netlist of `make synth`, with its register copies, has not been proved
-  equivalent to the RTL and has not been laid out. Layout runs unit by unit at 8 lanes
-  (`doc/timing.rst`), because the block is too large for one layout run at any lane
-  count.
-- `make pnr` fails on this build, after two attempts at its equivalence proofs. Every
-  unit is laid out with all nets routed, no router DRC violation and no negative setup or
-  hold slack at either corner, but lcr_pll takes 44,064 cells, over the limit of 40,000
-  for one layout run (42,152 when synthesized flat). lcr_fll, lcr_pll and lcr_decide are
-  synthesized and proved in parts (`tools/README.rst`), and two parts give no answer
-  against their RTL: the top of lcr_fll within its 900 s and lcr_pll_loop, where the
-  checker stopped after 579 s. Every other part and unit is proved from RTL to routed
-  netlist, and every routed netlist equals its synthesized one.
-- The unit SDC of layout (`syn/layout/unit.sdc`) repeats the period and uncertainty of
-  `syn/lcr.sdc` rather than sourcing them. Its port budgets assume the neighbouring
-  register changes 0.1 ns after the edge and ignore the driver's clock latency, which is
-  pessimistic for hold, so each unit port gets about 0.5 ns of hold padding (lcr_ingress
-  grows from 814 to about 2,000 cells).
+  equivalent to the RTL and has not been laid out. Layout runs unit by unit at 8 lanes,
+  with lcr_pll in two parts (`doc/timing.rst`), because the block is too large for one
+  layout run at any lane count.
+- Unit input ports take the driver's earliest clock latency (0.14 ns, taken from the
+  layout reports) plus 0.1 ns of clock to Q as their minimum delay. Most hold buffers of
+  layout sit on short register paths inside the units, from the 0.25 ns uncertainty and
+  the 0.2 ns repair margin, so the change saved only 1 to 2 % of cells.
 - The synthesized netlist is simulated only with the smoke test, at 8 lanes and outside
   CI (`make gls`). In that mode three inner signals that the test waits on follow the
   model, and the netlist is the whole block synthesized at once rather than the unit
   netlists of layout.
-- The acquisition sweep (`make acquire-sweep`) and the variance figures of the table run
-  without the model compare (`NOMODEL=1`), for speed. The acquire runs and the shorter
-  variance runs of `make test` compare every clock.
+- The acquisition sweep (`make acquire-sweep`) and the variance and slip figures of the
+  table run without the model compare (`NOMODEL=1`), for speed. The acquire runs, the
+  phasenoise runs and the shorter variance runs of `make test` compare every clock.
 - The FLL unit testbench's spread bounds are set for 32 lanes and 64 windows. At 8 lanes
   with 16 windows two of them are exceeded (ratio 1.22 against 1.20), so the unit bench
   runs at 32 lanes only.
 - The output buffer's recovery after an s-clock stall takes s + 1 clocks rather than s,
   because a single beat on show under backpressure must stay alone until it is taken.
-- The output-buffer and Doppler-queue proofs are bounded at 20 clocks, because their
-  stored entries are not visible at the ports.
+- The Doppler-queue proof assumes that no push reaches a full queue, because the
+  register block refuses it. The queue's own handling of such a push is covered by the
+  `doppler` test only.
 - At low Es/N0 a deep signal fade moves the total input power much less than the fade
   itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
   that figure. The reset depth is 4 dB.
