@@ -627,16 +627,16 @@ pending slip flag is not cleared.
   flag is still set.
 
 The arm and its direction reset to 0. A slip is counted only once the averaged y^2
-vector has turned through the negative real axis and come out into the right
-half-plane beyond it. A vector that wavers on the negative axis arms and disarms
-without counting. LB is the average total power, which the AGC holds near its target, so
-the guard on arming is a fixed share of the input power. A short average that passes
-close to the origin, where noise decides the side on which it crosses, therefore arms
-nothing. At -5 dB the guard lies at about a quarter of the signal part of SR, and at
--10 dB at about two thirds of it. The slip is reported when SR turns positive again, which comes later
-than the crossing by the time the average takes to follow the vector. The arm is
-kept when the lock flag drops during a slip, because the lock statistic dips while the
-phase error passes pi/2 and would otherwise lose the slip it is meant to report.
+vector has turned through the negative real axis and come out into the right half-plane
+beyond it. A vector that wavers on the negative axis arms and disarms without counting.
+LB is the average total power, which the AGC holds near its target, so the guard on
+arming is a fixed share of the input power. A short average that passes close to the
+origin, where noise decides the side on which it crosses, therefore arms nothing. At -5
+dB the guard lies at about a quarter of the signal part of SR, and at -10 dB at about
+two thirds of it. The slip is reported when SR turns positive again, which comes later
+than the crossing by the time the average takes to follow the vector. The arm is kept
+when the lock flag drops during a slip, because the lock statistic dips while the phase
+error passes pi/2 and would otherwise lose the slip it is meant to report.
 
 The estimator counts turns of the loop's own phase error that the average can follow.
 A step of the carrier phase by pi leaves y^2 unchanged, so it costs one decoded bit and
