@@ -165,17 +165,17 @@ localparam integer LFE_OBS_DC_W = 8;
 
 // reset values of the shadow and active copies
 localparam [31:0] LFE_RST_MODE_CFG = 32'h0000_0024;   // SINGLE, gate on convergence, MAX_STEP 2
-localparam [31:0] LFE_RST_TKP_ACQ = 32'h000A_0B5C;    // acquisition BL 400 kHz
-localparam [31:0] LFE_RST_TKI_ACQ = 32'h0012_0FD0;
-localparam [31:0] LFE_RST_TKP_TRK = 32'h000D_0B5C;    // tracking BL 50 kHz
-localparam [31:0] LFE_RST_TKI_TRK = 32'h0018_0FD0;
-localparam [31:0] LFE_RST_TLOCK_CFG = 32'h0010_2008;  // average 2^8, on 0.125, off 0.0625
+localparam [31:0] LFE_RST_TKP_ACQ = 32'h000D_0EB5;    // 3765 * 2^-13: BL 400 kHz, K_u at 10 dB
+localparam [31:0] LFE_RST_TKI_ACQ = 32'h0014_0A75;    // 2677 * 2^-20
+localparam [31:0] LFE_RST_TKP_TRK = 32'h0010_0EB5;    // 3765 * 2^-16: BL 50 kHz, K_u at 10 dB
+localparam [31:0] LFE_RST_TKI_TRK = 32'h001A_0A75;    // 2677 * 2^-26
+localparam [31:0] LFE_RST_TLOCK_CFG = 32'h0003_040B;  // average 2^11, on 4/256, off 3/256: SINGLE at -5 dB
 localparam [31:0] LFE_RST_TDWELL = 32'h0400_0200;     // dwell 512, unlocked 1024
 localparam [31:0] LFE_RST_LEVEL_CFG = 32'h0040_1084;  // fast 2^4, slow 2^8, tol 16, settle 64
 localparam [31:0] LFE_RST_FADE_CFG = 32'h1008_1555;   // depth 4 dB, hysteresis 1 dB, ref 2^8, grace 256
 localparam [31:0] LFE_RST_HOLD_CFG = 32'h0001_0000;   // 2^16 blocks
 localparam [31:0] LFE_RST_DESKEW = 32'h0000_0000;
 localparam [31:0] LFE_RST_DC_CFG = 32'h0000_010A;     // on, 2^10 blocks
-localparam [31:0] LFE_RST_CMA_CFG = 32'h0008_6A86;    // placeholders until the double model sets them
-localparam [31:0] LFE_RST_CONV_CFG = 32'hA0C0_4030;
-localparam [31:0] LFE_RST_SING_CFG = 32'h0040_0020;   // 1/8 of the row power product, 64 blocks
+localparam [31:0] LFE_RST_CMA_CFG = 32'h0008_50A7;    // mu 2^-7 and 2^-10, separation as mu, 2^5, 2^8
+localparam [31:0] LFE_RST_CONV_CFG = 32'h1020_C090;   // dispersion 144 and 192, rho 32 and 16
+localparam [31:0] LFE_RST_SING_CFG = 32'h0010_0040;   // 1/4 of the row power product, 16 blocks
