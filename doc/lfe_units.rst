@@ -38,7 +38,8 @@ signal                    edge   meaning
 ing_valid_s2              2      the slot holds a delivered beat
 ing_prev_valid_s2         2      the slot before it held a delivered beat
 ing_touch_s2              2      a sample of the slot came from a missing beat (the beat
-                                 itself missing, or deskew reaching into a missing one)
+                                 itself missing, or deskew reaching into a missing one or
+                                 into the time before the stream started)
 ing_commit_s2             2      the commit marker: this slot is block B of a commit
 ing_smp_s2                2      deskewed samples with the DC estimate removed, saturated
 ing_running               any    a beat has arrived since ENABLE was set
@@ -50,7 +51,8 @@ lvl_log                   any    log2 of the averaged mean square per converter 
                                  unsigned, LSB 2^-6
 lvl_norm_mant/exp         any    normalization g = mant * 2^-(9 + exp), about 1 / P for the
                                  averaged mean square P per converter sample
-lvl_tap0                  any    starting tap, round(2^9 sqrt(R / (2 P))), R = 2^11
+lvl_tap0                  any    starting tap, about 2^9 sqrt(R / (2 P)) with R = 2^11,
+                                 taken from lvl_log as the level unit states
 lvl_y_gt_x                any    the averaged Y power exceeds the X power
 lvl_settled, lvl_fade     any    level flags
 lvl_pow_on_s5             5      sum of squares of the on-time samples of all four

@@ -32,8 +32,10 @@ module lfe_top #(
     output irq
 );
 
+  /* verilator lint_off UNUSEDPARAM */
 `include "lfe_defs.vh"
 `include "lfe_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // per-beat counts of clipped codes and saturated components
   localparam integer CLIP_W = $clog2(2 * LANES) + 1;
