@@ -3,7 +3,7 @@ looper-FE unit boundaries
 
 Every signal between the units of ``lfe_top`` is listed here with its format and the clock
 edge at which it holds the value for a beat. Edges count from the beat on ``s_axis``
-(edge 0 is the rising edge that samples it), as in the stage map of ``lfe_defs.vh``. A
+(edge 0 starts the cycle in which the beat is on the input, and edge 1 samples it), as in the stage map of ``lfe_defs.vh``. A
 signal named ``_sK`` belongs to the slot of the beat that was on the input K edges
 earlier. One slot passes every stage on every clock, valid or not, and the commit marker
 rides with it. N is ``LANES`` (32, 8 or 4).

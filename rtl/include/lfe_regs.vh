@@ -29,8 +29,8 @@ localparam [11:0] LFE_REG_CMA_CFG = 12'h050;
 localparam [11:0] LFE_REG_CONV_CFG = 12'h054;
 localparam [11:0] LFE_REG_SING_CFG = 12'h058;
 
-// tap shadows: written only while the shadow MODE is FROZEN, otherwise they follow the
-// live taps
+// tap shadows: written only while the shadow MODE is FROZEN (or the reserved 3, which
+// acts as FROZEN), otherwise they follow the live taps
 localparam [11:0] LFE_REG_TAP_A = 12'h060;
 localparam [11:0] LFE_REG_TAP_B = 12'h064;
 localparam [11:0] LFE_REG_TAP_C = 12'h068;
