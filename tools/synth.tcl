@@ -65,21 +65,26 @@ proc class_cells {what names} {
   return [lsort -unique $found]
 }
 
-# Carrier-loop recurrence and detector path, timed before repair with ideal clocks
-# The loop filter keeps the newest step beside delta as radix-4 digits, and those feed
-# the next step in its place, so they start the recurrence too.
-set loop_delta [class_cells "the loop's delta register and its digits" \
-  {u_pll|u_filter|u_loop|pll_delta* u_pll|u_filter|u_loop|pll_dq_one*
-   u_pll|u_filter|u_loop|pll_dq_two* u_pll|u_filter|u_loop|pll_dq_flip*}]
-set loop_ends [class_cells "the loop's delta, dv and nu registers" \
-  {u_pll|u_filter|u_loop|pll_delta* u_pll|u_filter|u_loop|pll_dv* u_pll|u_filter|u_loop|pll_nu*}]
-set rot_out [class_cells "the rotator output registers" {u_nco_rot|g_lane*rotator|rot_data_s5*}]
-set det_eps [class_cells "the detector error registers" {u_pll|u_error|g_lane*u_det|pll_eps_s6*}]
+# Path classes of looper-CR, the carrier-loop recurrence and the detector path, timed
+# before repair with ideal clocks. looper-FE has no classes, so its report holds every path.
+if {$top eq "lcr_top"} {
+  # The loop filter keeps the newest step beside delta as radix-4 digits, and those feed
+  # the next step in its place, so they start the recurrence too.
+  set loop_delta [class_cells "the loop's delta register and its digits" \
+    {u_pll|u_filter|u_loop|pll_delta* u_pll|u_filter|u_loop|pll_dq_one*
+     u_pll|u_filter|u_loop|pll_dq_two* u_pll|u_filter|u_loop|pll_dq_flip*}]
+  set loop_ends [class_cells "the loop's delta, dv and nu registers" \
+    {u_pll|u_filter|u_loop|pll_delta* u_pll|u_filter|u_loop|pll_dv* u_pll|u_filter|u_loop|pll_nu*}]
+  set rot_out [class_cells "the rotator output registers" {u_nco_rot|g_lane*rotator|rot_data_s5*}]
+  set det_eps [class_cells "the detector error registers" {u_pll|u_error|g_lane*u_det|pll_eps_s6*}]
 
-report_checks -from $loop_delta -to $loop_ends -format end -digits 3 > $report_dir/ideal_loop.txt
-report_checks -from $rot_out -to $det_eps -format end -digits 3 > $report_dir/ideal_detector.txt
-set_false_path -from $loop_delta -to $loop_ends
-set_false_path -from $rot_out -to $det_eps
-report_checks -format end -digits 3 > $report_dir/ideal_other.txt
+  report_checks -from $loop_delta -to $loop_ends -format end -digits 3 > $report_dir/ideal_loop.txt
+  report_checks -from $rot_out -to $det_eps -format end -digits 3 > $report_dir/ideal_detector.txt
+  set_false_path -from $loop_delta -to $loop_ends
+  set_false_path -from $rot_out -to $det_eps
+  report_checks -format end -digits 3 > $report_dir/ideal_other.txt
+} else {
+  report_checks -format end -digits 3 > $report_dir/ideal_other.txt
+}
 
 write_netlist -flat -noattr $netlist

@@ -31,6 +31,11 @@ PLL_PARTS = [("lcr_pll_det", re.compile(r"u_pll[./]u_error[./]g_lane\[\d+\]\.u_d
              ("lcr_pll_loop", re.compile(r"u_pll[./]u_filter[./]u_loop[./]"))]
 GLUE = "top glue"
 
+# units of lfe_top, which has no path classes of its own
+LFE_UNITS = {"u_ingress": "lfe_ingress", "u_level": "lfe_level", "u_timing": "lfe_timing",
+             "u_pol": "lfe_pol", "u_cma": "lfe_cma", "u_egress": "lfe_egress",
+             "u_csr": "lfe_csr"}
+
 SEP = r"[./]"
 LOOP_START = re.compile(rf"u_pll{SEP}u_filter{SEP}u_loop{SEP}pll_(delta|dq_one|dq_two|dq_flip)\[")
 LOOP_END = re.compile(rf"u_pll{SEP}u_filter{SEP}u_loop{SEP}pll_(delta|dv|nu)\[")
@@ -65,9 +70,9 @@ def read_library(path):
     return outputs, state
 
 
-def unit_of(name):
+def unit_of(name, units):
     name = name.lstrip("\\")
-    unit = UNITS.get(re.split(r"[./]", name, maxsplit=1)[0])
+    unit = units.get(re.split(r"[./]", name, maxsplit=1)[0])
     if unit is None:
         return GLUE
     if unit == "lcr_pll":
@@ -77,7 +82,7 @@ def unit_of(name):
     return unit
 
 
-def unit_cells(netlist, library):
+def unit_cells(netlist, library, units):
     """Cells of each unit. Registers belong to the unit their name starts with. Logic
     between registers has no such name, so a gate counts with the unit whose registers
     it feeds, the unit of most of its readers where they differ, and top glue where it
@@ -110,7 +115,7 @@ def unit_cells(netlist, library):
     if not cells:
         raise ReportError(f"{netlist.name}: no cells")
 
-    unit = {c: unit_of(c) for c, kind in cells.items() if kind in state}
+    unit = {c: unit_of(c, units) for c, kind in cells.items() if kind in state}
     pending = [c for c, kind in cells.items() if kind not in state]
     while pending:
         cell = pending.pop()
@@ -175,10 +180,50 @@ def is_register(point):
     return "/" in point
 
 
+def summary_lfe(report_dir, netlist, library, cells, registers, area, period, worst):
+    """looper-FE: cells by unit, the latest paths of the estimate, the worst endpoints."""
+    try:
+        counts, netlist_cells = unit_cells(netlist, library, LFE_UNITS)
+        paths, apart = read_estimate(report_dir / "estimate.txt", "lfe_top")
+        ends = (report_dir / "paths_end.txt").read_text().splitlines()
+        if not ends:
+            raise ReportError("paths_end.txt is empty")
+    except (ReportError, OSError) as error:
+        print(f"timing summary: {error}")
+        return 1
+    if netlist_cells != int(cells):
+        print(f"timing summary: the netlist holds {netlist_cells} cells, the run reports {cells}")
+        return 1
+    print(f"cells {cells}, registers {registers}, area {area} um2")
+    print("cells by unit, gates counted with the unit whose registers they feed:")
+    for unit in list(LFE_UNITS.values()) + [GLUE]:
+        print(f"  {unit:<22} {counts.get(unit, 0):>8}")
+    missing = [u for u in LFE_UNITS.values() if counts.get(u, 0) == 0]
+    if missing:
+        print(f"timing summary: no cells found for {', '.join(missing)}")
+        return 1
+    print(f"setup slack at {period} ns by the layout estimate, after repair:")
+    print(f"  worst overall          {worst:+.3f} ns")
+    if apart:
+        print(f"  (modules built apart, with sections of their own: {', '.join(apart)})")
+    print("latest paths of the estimate:")
+    for slack, start, end in sorted(paths)[:4]:
+        print(f"  {slack:+.3f} ns  {start} -> {end}")
+    print("worst endpoints before repair:")
+    for line in ends[:10]:
+        print("  " + line)
+    return 0 if worst >= 0 else 2
+
+
 def main() -> int:
-    report_dir = Path(sys.argv[1])
+    args = sys.argv[1:]
     top = "lcr_top"
-    netlist = Path(sys.argv[2]) if len(sys.argv) > 2 else report_dir / f"{top}.v"
+    if "--top" in args:
+        at = args.index("--top")
+        top = args[at + 1]
+        del args[at:at + 2]
+    report_dir = Path(args[0])
+    netlist = Path(args[1]) if len(args) > 1 else report_dir / f"{top}.v"
     library = (Path(os.environ.get("PDK_ROOT", "")) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/lib"
                / "sg13g2_stdcell_slow_1p08V_125C.lib")
     try:
@@ -192,9 +237,11 @@ def main() -> int:
         return 1
     cells, registers, area, period, verdict, margin = estimate.groups()
     worst = float(margin) if verdict == "met with" else -float(margin)
+    if top == "lfe_top":
+        return summary_lfe(report_dir, netlist, library, cells, registers, area, period, worst)
 
     try:
-        counts, netlist_cells = unit_cells(netlist, library)
+        counts, netlist_cells = unit_cells(netlist, library, UNITS)
         paths, apart = read_estimate(report_dir / "estimate.txt", top)
         ideal = {name: read_ideal(report_dir / f"ideal_{name}.txt")
                  for name in ("loop", "detector", "other")}

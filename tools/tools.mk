@@ -28,8 +28,8 @@ SYNTH_THREADS ?= $(shell nproc)
 synth_run = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT must name the folder that holds ihp-sg13g2"; exit 1; }; \
   SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTHESIS) tools/synth.tcl $(2) $(1) $(3) $(4) $(5) $(6) > $(5)/synth.log 2>&1
 
-# $(call synth_summary,report_dir)
-synth_summary = python3 tools/timing_summary.py $(1)
+# $(call synth_summary,report_dir[,top])
+synth_summary = python3 tools/timing_summary.py $(1) $(if $(2),--top $(2))
 
 # Netlist simulation with the kit's cell models, whose specify blocks are left out so that
 # the cells switch at once. Registers start unknown unless the random start is asked for.
