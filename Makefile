@@ -97,7 +97,7 @@ synth: | $(BUILD)
 lfe-synth: | $(BUILD)
 	@mkdir -p $(BUILD)/lfe_synth
 	$(call synth_run,$(LFE_RTL_F),$(LFE_TOP),syn/lfe_margin.sdc,$(BUILD)/lfe_synth/lfe_top.v,$(BUILD)/lfe_synth,) || { tail -n 40 $(BUILD)/lfe_synth/synth.log; exit 1; }
-	$(call synth_summary,$(BUILD)/lfe_synth)
+	$(call synth_summary,$(BUILD)/lfe_synth,lfe_top)
 	@echo "synthesis aimed 1.0 ns inside the period (syn/lfe_margin.sdc), so each path has its slack above plus 1.0 ns"
 
 # Netlist simulation: the 8-lane build is synthesized and the smoke test runs on its
