@@ -269,7 +269,7 @@ address  register       access  S    reset       fields
 0x028    TKI_ACQ        RW      S    0x00140A75  [11:0] MANT, [20:16] EXP
 0x02C    TKP_TRK        RW      S    0x00100EB5  [11:0] MANT, [20:16] EXP
 0x030    TKI_TRK        RW      S    0x001A0A75  [11:0] MANT, [20:16] EXP
-0x034    TLOCK_CFG      RW      S    0x0003040B  [3:0] SH, [15:8] ON, [23:16] OFF
+0x034    TLOCK_CFG      RW      S    0x0003040D  [3:0] SH, [15:8] ON, [23:16] OFF
 0x038    TDWELL         RW      S    0x04000200  [15:0] DWELL, [31:16] UNLOCK
 0x03C    LEVEL_CFG      RW      S    0x00401084  [3:0] SH_FAST, [7:4] SH_SLOW, [15:8] TOL, [31:16] SETTLE
 0x040    FADE_CFG       RW      S    0x10081555  [7:0] DEPTH, [15:8] HYST, [19:16] REF_SH, [31:20] GRACE
