@@ -432,7 +432,7 @@ const lfe_beat *lfe_channel_clock(lfe_channel *ch, int code)
     for (int j = 0; j < samples; j++) {
         int64_t m = clock * samples + j;
         double t = ch->cfg.start_symbols + (double)m * ch->sample_spacing
-                 - (double)ch->code_total / LFE_CODE_STEPS_PER_SYMBOL;
+                 - (double)ch->code_total / LFE_CH_STEPS_PER_SYMBOL;
         double s[2], theta, c, sn, field[4];
 
         modulate(ch, t, s);
@@ -521,7 +521,7 @@ double lfe_channel_error_steps(const lfe_channel *ch, int sample)
         return 0.0;
     t = ch->beat.time[sample] - 0.5 * (sample & 1);
     e = t - floor(t + 0.5);
-    return e * LFE_CODE_STEPS_PER_SYMBOL;
+    return e * LFE_CH_STEPS_PER_SYMBOL;
 }
 
 double lfe_channel_ideal_code(const lfe_channel *ch, int64_t clock)
@@ -530,12 +530,12 @@ double lfe_channel_ideal_code(const lfe_channel *ch, int64_t clock)
     const int lanes = ch->cfg.lanes;
     double centre = (double)(clock * 2 * lanes + (lanes & ~1));
 
-    return LFE_CODE_STEPS_PER_SYMBOL * (ch->cfg.start_symbols + centre * ch->sample_spacing);
+    return LFE_CH_STEPS_PER_SYMBOL * (ch->cfg.start_symbols + centre * ch->sample_spacing);
 }
 
 double lfe_channel_code_rate(const lfe_channel *ch)
 {
-    return LFE_CODE_STEPS_PER_SYMBOL * ch->cfg.lanes * 1e-6 * ch->cfg.ppm;
+    return LFE_CH_STEPS_PER_SYMBOL * ch->cfg.lanes * 1e-6 * ch->cfg.ppm;
 }
 
 int lfe_channel_bit(const lfe_channel *ch, int tributary, int64_t symbol)

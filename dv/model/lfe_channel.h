@@ -14,7 +14,7 @@
 #define LFE_CHANNEL_HISTORY 65536  /* symbols kept for lfe_channel_bit */
 
 /* one code step is 1/256 symbol, the 7-bit code spans one sample period */
-#define LFE_CODE_STEPS_PER_SYMBOL 256
+#define LFE_CH_STEPS_PER_SYMBOL 256
 #define LFE_CODE_MODULUS 128
 
 /* converters, in the order of the beat arrays */

@@ -7,7 +7,7 @@
 #include "lfe_coeffs.h"
 #include "lfe_double.h"
 
-#define STEPS LFE_CODE_STEPS_PER_SYMBOL
+#define STEPS LFE_CH_STEPS_PER_SYMBOL
 
 void lfe_loop_defaults(lfe_loop_config *cfg)
 {

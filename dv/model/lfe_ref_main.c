@@ -523,9 +523,9 @@ static void check_latency(int latency)
         double b = beat_time(lfe_channel_clock(still, 0));
 
         if (n == 19 + latency)
-            before = (b - a) * LFE_CODE_STEPS_PER_SYMBOL;
+            before = (b - a) * LFE_CH_STEPS_PER_SYMBOL;
         if (n == 20 + latency)
-            at = (b - a) * LFE_CODE_STEPS_PER_SYMBOL;
+            at = (b - a) * LFE_CH_STEPS_PER_SYMBOL;
     }
     snprintf(name, sizeof(name), "synthesizer applies a code after L = %d clocks", latency);
     check(fabs(before) < 1e-9 && fabs(at - 5.0) < 1e-6, name,
@@ -556,7 +556,7 @@ static void check_wrap(void)
         const lfe_beat *b = lfe_channel_clock(still, 0);
 
         if (n >= 2) {
-            base = (b->time[0] - a->time[0]) * LFE_CODE_STEPS_PER_SYMBOL;
+            base = (b->time[0] - a->time[0]) * LFE_CH_STEPS_PER_SYMBOL;
             worst = fmax(worst, fabs(base - expected[n - 2]));
         }
     }
