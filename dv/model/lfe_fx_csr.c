@@ -171,8 +171,8 @@ void lfe_fx_csr_decode(const lfe_fx_t *fx, const lfe_fx_obs_t *w, lfe_fx_apb_t *
         if ((in->pstrb >> b) & 1u)
             apb->wmask |= 0xFFu << (8 * b);
 
-    /* the hold looks at psel and pwrite only, so pready drops in the setup phase too */
-    held = in->psel && in->pwrite && csr->busy_count > 0 && is_held_target(apb->addr);
+    /* a held write lowers pready in its access phase only */
+    held = apb->access && in->pwrite && csr->busy_count > 0 && is_held_target(apb->addr);
     apb->pready = csr->ready && !held;
     apb->complete = apb->access && apb->pready;
 
