@@ -1,0 +1,360 @@
+// Tests of lfe_tb, included in the module body: fades, lock loss, commands and collisions
+
+  task automatic expect_state(input int state, input string what);
+    check(dut_state() == state, $sformatf("%s: state %s, expected %s", what,
+                                          state_name(dut_state()), state_name(state)));
+  endtask
+
+  task automatic clear_events();
+    command(LFE_CMD_CNT_CLEAR);
+    write(LFE_REG_INT_STATUS, '1);
+  endtask
+
+  task automatic expect_interrupts(input bit [31:0] expected, input bit [31:0] care,
+                                   input string what);
+    bit [31:0] value;
+    read(LFE_REG_INT_STATUS, value);
+    check((value & care) == (expected & care),
+          $sformatf("%s: INT_STATUS 0x%03h, expected 0x%03h under 0x%03h", what, value & care,
+                    expected & care, care));
+  endtask
+
+  // a channel fade from stream clock `start`, with 16-clock edges
+  task automatic add_fade(input longint start, input real depth_db, input longint length);
+    check(lfe_ch_add_fade(channel, start, depth_db, 16, length) == 0, "fade table full");
+  endtask
+
+  task automatic wait_fade_over(input longint start, input longint length);
+    while (lfe_tb_stream_clocks(stream) < start + length + 64) tick();
+  endtask
+
+  // Fade in T_TRACK and in T_ACQ, recovering on the held rate, and past the limit
+
+  task automatic test_fade();
+    longint settled, opened, start, length = 3000;
+    int hold_limit = 600;
+    bit [31:0] status;
+    real held_rms, coast, moved;
+    bit [31:0] code[2], nu[2];
+    longint snap_cycle[2];
+    localparam bit [31:0] FADE_INTS = 32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_FADE_END |
+                                      32'h1 << LFE_INT_HOLD_LIMIT | 32'h1 << LFE_INT_LOCK_LOST;
+
+    if (!ppm_given) ppm = 100.0;
+    watchdog = 200000;
+    start_block(int'(LFE_MODE_SINGLE));
+    open_stream(1'b0);
+    acquire(settled, opened);
+    wait_state(LFE_ST_T_TRACK, 8192, "tracking");
+    tick(256);
+
+    // T_TRACK: the code turns on at the held rate and the gate stays open
+    clear_events();
+    scoreboard.clear();
+    start = lfe_tb_stream_clocks(stream) + 100;
+    add_fade(start, 15.0, length);
+    wait_state(LFE_ST_HOLDOVER, 400, "fade in T_TRACK");
+    clear_phase();
+    phase_accumulate = 1'b1;
+
+    // in HOLDOVER nu is frozen and the code moves by exactly nu per block, within the
+    // rounding of phi
+    tick(100);
+    command(LFE_CMD_SNAPSHOT);
+    snap_cycle[0] = apb.done_cycle;
+    read(LFE_REG_SNAP_CODE, code[0]);
+    read(LFE_REG_SNAP_NU, nu[0]);
+    tick(length / 2);
+    command(LFE_CMD_SNAPSHOT);
+    snap_cycle[1] = apb.done_cycle;
+    read(LFE_REG_SNAP_CODE, code[1]);
+    read(LFE_REG_SNAP_NU, nu[1]);
+    expect_state(LFE_ST_HOLDOVER, "second snapshot in the fade");
+    coast = real'(snap_cycle[1] - snap_cycle[0]) * real'($signed(nu[0])) / 268435456.0;
+    moved = real'(int'(code[1]) - int'(code[0])) - coast;
+    moved -= 128.0 * $floor(moved / 128.0 + 0.5);
+    check(nu[1] == nu[0] && magnitude(moved) <= 1.0,
+          $sformatf("HOLDOVER: nu 0x%08h then 0x%08h, code %0d then %0d over %0d blocks (%.1f steps off the held rate)",
+                    nu[0], nu[1], code[0], code[1], snap_cycle[1] - snap_cycle[0], moved));
+
+    // The held rate is off by the integrator's own jitter, some hundredths of a step per
+    // block, so the sampling phase may drift by tens of steps over the fade. A quarter
+    // symbol rms bounds that, where a code that stopped would drift by 0.8 steps per block.
+    while (lfe_tb_stream_clocks(stream) < start + length) tick();
+    phase_accumulate = 1'b0;
+    held_rms = phase_rms();
+    check(held_rms < 64.0,
+          $sformatf("rms sampling error %.1f steps over the holdover", held_rms));
+    wait_state(LFE_ST_T_TRACK, 400, "return from the fade in T_TRACK");
+    tick(300);
+    expect_state(LFE_ST_T_TRACK, "after the fade");
+    check(scoreboard.gaps[0] == 0, $sformatf("%0d gaps in X through the fade", scoreboard.gaps[0]));
+    expect_counter(LFE_REG_CNT_FADE, 1, "CNT_FADE after a fade in T_TRACK");
+    expect_counter(LFE_REG_CNT_LOCK_LOSS, 0, "CNT_LOCK_LOSS after a fade in T_TRACK");
+    expect_interrupts(32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_FADE_END, FADE_INTS,
+                      "fade in T_TRACK");
+
+    // T_ACQ: the holdover returns to T_ACQ
+    clear_events();
+    command(LFE_CMD_REACQUIRE);
+    tick(16);
+    expect_state(LFE_ST_T_ACQ, "REACQUIRE");
+    start = lfe_tb_stream_clocks(stream) + 20;
+    add_fade(start, 15.0, 800);
+    wait_state(LFE_ST_HOLDOVER, 300, "fade in T_ACQ");
+    wait_state(LFE_ST_T_ACQ, 1200, "return from the fade in T_ACQ");
+    expect_counter(LFE_REG_CNT_FADE, 1, "CNT_FADE after a fade in T_ACQ");
+    wait_state(LFE_ST_T_TRACK, ACQUIRE_LIMIT, "tracking after the fade in T_ACQ");
+
+    // past the holdover limit the return is an entry to T_ACQ
+    write(LFE_REG_HOLD_CFG, hold_limit);
+    commit();
+    tick(64);
+    clear_events();
+    start = lfe_tb_stream_clocks(stream) + 50;
+    add_fade(start, 15.0, 3 * hold_limit);
+    wait_state(LFE_ST_HOLDOVER, 300, "long fade");
+    tick(hold_limit + 40);
+    read_status(status);
+    check(status[LFE_STATUS_STALE] && status_state(status) == int'(LFE_ST_HOLDOVER),
+          $sformatf("STATUS 0x%08h after the holdover limit", status));
+    wait_state(LFE_ST_T_ACQ, 3 * hold_limit + 400, "return from the long fade");
+    expect_interrupts(32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_FADE_END |
+                      32'h1 << LFE_INT_HOLD_LIMIT, FADE_INTS, "fade past the limit");
+    tick(8);
+    check(dut.u_cma.cma_gate_open === 1'b0, "gate open after the entry to T_ACQ");
+    wait_state(LFE_ST_T_TRACK, ACQUIRE_LIMIT, "tracking after the long fade");
+    read_status(status);
+    check(!status[LFE_STATUS_STALE], "STATUS.STALE set in T_TRACK");
+    figures = $sformatf("fade of %0d clocks held with %.2f steps rms at %.0f ppm, fade in T_ACQ, fade past a %0d-block limit",
+                        length, held_rms, ppm, hold_limit);
+  endtask
+
+  // Timing lock loss and REACQUIRE
+
+  task automatic test_lockloss();
+    longint settled, opened, lost_at;
+    bit [31:0] nu_before, nu_after, value;
+    real rate, nu_steps;
+    int unlock_blocks = 100;
+
+    if (!ppm_given) ppm = 100.0;
+    watchdog = 150000;
+    start_block(int'(LFE_MODE_SINGLE));
+    open_stream(1'b0);
+    acquire(settled, opened);
+    wait_state(LFE_ST_T_TRACK, 8192, "tracking");
+
+    // nu follows the offset, once the tracking gear has settled, and REACQUIRE keeps it
+    tick(4096);
+    nu_steps = 0.0;
+    for (int k = 0; k < 8; k++) begin
+      command(LFE_CMD_SNAPSHOT);
+      read(LFE_REG_SNAP_NU, nu_before);
+      nu_steps += real'($signed(nu_before)) / 268435456.0 / 8.0;
+      tick(256);
+    end
+    rate = 256.0 * LANES * 1.0e-6 * ppm;
+    check(magnitude(nu_steps - rate) < 0.02 + 0.05 * magnitude(rate),
+          $sformatf("nu %.4f steps per block, the offset needs %.4f", nu_steps, rate));
+    clear_events();
+    command(LFE_CMD_SNAPSHOT);
+    read(LFE_REG_SNAP_NU, nu_before);
+    command(LFE_CMD_REACQUIRE);
+    command(LFE_CMD_SNAPSHOT);
+    read(LFE_REG_SNAP_NU, nu_after);
+    check(magnitude(real'($signed(nu_after) - $signed(nu_before))) < 0.01 * 268435456.0,
+          $sformatf("nu 0x%08h before REACQUIRE, 0x%08h after", nu_before, nu_after));
+    expect_state(LFE_ST_T_ACQ, "REACQUIRE");
+    tick(8);
+    check(dut.u_cma.cma_gate_open === 1'b0 && m_axis_x_tvalid === 1'b0,
+          "gate open after REACQUIRE");
+    wait_gate(ACQUIRE_LIMIT, "gate after REACQUIRE");
+    expect_counter(LFE_REG_CNT_LOCK_LOSS, 0, "CNT_LOCK_LOSS after REACQUIRE");
+    wait_state(LFE_ST_T_TRACK, 8192, "tracking after REACQUIRE");
+
+    // thresholds out of reach: the flag falls and UNLOCK blocks later T_ACQ is entered
+    clear_events();
+    write(LFE_REG_TDWELL, put(LFE_RST_TDWELL, LFE_TDWELL_UNLOCK_LSB, 16, unlock_blocks));
+    write(LFE_REG_TLOCK_CFG, put(put(LFE_RST_TLOCK_CFG, LFE_TLOCK_ON_LSB, 8, 255),
+                                 LFE_TLOCK_OFF_LSB, 8, 255));
+    commit();
+    wait_state(LFE_ST_T_ACQ, unlock_blocks + 64, "T_ACQ after lock loss");
+    tick();
+    lost_at = state_entered[LFE_ST_T_ACQ] - lock_fell_cycle;
+    check(lock_fell_cycle > 0 && lost_at == unlock_blocks,
+          $sformatf("T_ACQ %0d blocks after the lock flag fell, UNLOCK %0d", lost_at, unlock_blocks));
+    tick(16);
+    expect_counter(LFE_REG_CNT_LOCK_LOSS, 1, "CNT_LOCK_LOSS");
+    expect_interrupts(32'h1 << LFE_INT_LOCK_LOST, 32'h1 << LFE_INT_LOCK_LOST, "lock loss");
+    check(m_axis_x_tvalid === 1'b0, "output valid after lock loss");
+
+    write(LFE_REG_TLOCK_CFG, LFE_RST_TLOCK_CFG);
+    commit();
+    wait_gate(ACQUIRE_LIMIT, "gate after lock loss");
+    figures = $sformatf("nu %.4f steps per block at %.0f ppm, kept by REACQUIRE; T_ACQ %0d blocks after the flag fell",
+                        nu_steps, ppm, lost_at);
+  endtask
+
+  // ENABLE cleared and set in mid-stream
+
+  task automatic test_enable();
+    longint settled, opened;
+    bit [6:0] held_code;
+    bit [31:0] value;
+    int trib_x, trib_y, moves;
+
+    if (!ppm_given) ppm = -60.0;
+    watchdog = 120000;
+    start_block(int'(LFE_MODE_SINGLE));
+    open_stream(1'b0);
+    acquire(settled, opened);
+    tick(300);
+
+    write(LFE_REG_CTRL, 0);
+    check(m_axis_x_tvalid === 1'b1 || scoreboard.beats[0] > 0, "no output before ENABLE clear");
+    tick(1);
+    check(m_axis_x_tvalid === 1'b0 && m_axis_y_tvalid === 1'b0, "output valid after ENABLE clear");
+    tick(8);
+    expect_state(LFE_ST_IDLE, "ENABLE clear");
+    held_code = phase_code;
+    for (int k = 0; k < 300; k++) begin
+      tick();
+      if (phase_code !== held_code) moves++;
+    end
+    check(moves == 0, $sformatf("phase_code moved in %0d of 300 IDLE cycles", moves));
+    command(LFE_CMD_SNAPSHOT);
+    for (int t = 0; t < 4; t++) begin
+      read(LFE_REG_SNAP_TAP_A + 4 * t, value);
+      check(value == 0, $sformatf("tap %0d is 0x%08h in IDLE", t, value));
+    end
+    read(LFE_REG_SNAP_NU, value);
+    check(value == 0, $sformatf("nu 0x%08h in IDLE", value));
+
+    acquire(settled, opened, "acquisition after ENABLE");
+    decode_run(blocks);
+    check_bits((blocks - 64) * LANES, "after ENABLE", trib_x, trib_y);
+    figures = $sformatf("code held at %0d in IDLE, gate open again %0d blocks after settling",
+                        held_code, opened - settled);
+  endtask
+
+  // Requests that meet in one step of the sequencer
+
+  // Each pass repeats the same stimulus from reset, so the block takes the same steps
+  // until the pass adds its request: REACQUIRE in the step that sees the fade, or a lock
+  // loss whose unlocked count reaches UNLOCK in that step. Shadow writes change nothing
+  // before their commit, and the lock flag does not steer the loop, so neither moves
+  // the fade.
+  typedef enum int {
+    FADE_ALONE,
+    WITH_REACQUIRE,
+    WITH_LOCK_LOSS
+  } collision_e;
+
+  localparam int COLLIDE_UNLOCK = 64;
+
+  task automatic collide_pass(input collision_e request, input longint step_at,
+                              output longint hold_at, output int returned);
+    longint settled, opened, base, start;
+    power_on_reset();
+    configure(int'(LFE_MODE_SINGLE));
+    open_stream(1'b0);
+    base = cycle;
+    acquire(settled, opened);
+    wait_state(LFE_ST_T_TRACK, 8192, "tracking");
+    tick(200);
+    start = lfe_tb_stream_clocks(stream) + 150;
+    add_fade(start, 15.0, 1200);
+    case (request)
+      WITH_REACQUIRE: begin
+        while (cycle - base < step_at - 3) tick();
+        command(LFE_CMD_REACQUIRE);
+        tick();
+        expect_state(LFE_ST_T_ACQ, "REACQUIRE with the fade start");
+        wait_state(LFE_ST_HOLDOVER, 8, "HOLDOVER after REACQUIRE with the fade start");
+      end
+      WITH_LOCK_LOSS: begin
+        // the flag falls at edge 7 of block B and T_ACQ would follow UNLOCK steps later
+        write(LFE_REG_TDWELL, put(LFE_RST_TDWELL, LFE_TDWELL_UNLOCK_LSB, 16, COLLIDE_UNLOCK));
+        write(LFE_REG_TLOCK_CFG, put(put(LFE_RST_TLOCK_CFG, LFE_TLOCK_ON_LSB, 8, 255),
+                                     LFE_TLOCK_OFF_LSB, 8, 255));
+        while (cycle - base < step_at - COLLIDE_UNLOCK - 9) tick();
+        command(LFE_CMD_COMMIT);
+        wait_state(LFE_ST_HOLDOVER, COLLIDE_UNLOCK + 16, "HOLDOVER with the lock loss");
+        check(lock_fell_cycle - base == step_at - COLLIDE_UNLOCK,
+              $sformatf("lock flag fell at cycle %0d of the pass, %0d before the fade step",
+                        lock_fell_cycle - base, step_at - (lock_fell_cycle - base)));
+        expect_counter(LFE_REG_CNT_LOCK_LOSS, 1, "CNT_LOCK_LOSS with the fade start");
+      end
+      default: wait_state(LFE_ST_HOLDOVER, 400, "fade");
+    endcase
+    tick();
+    hold_at = state_entered[LFE_ST_HOLDOVER] - base;
+    while (dut_state() == int'(LFE_ST_HOLDOVER)) tick();
+    returned = dut_state();
+    stream = null;
+    source.running = 1'b0;
+  endtask
+
+  task automatic test_collide();
+    longint hold_at, hold_again, settled, opened;
+    int returned;
+    bit [31:0] status;
+
+    watchdog = 250000;
+
+    // the fade alone, then REACQUIRE and a lock loss in its step
+    collide_pass(FADE_ALONE, 0, hold_at, returned);
+    check(returned == int'(LFE_ST_T_TRACK),
+          $sformatf("a fade in T_TRACK returned to %s", state_name(returned)));
+    collide_pass(WITH_REACQUIRE, hold_at, hold_again, returned);
+    check(returned == int'(LFE_ST_T_ACQ),
+          $sformatf("REACQUIRE with the fade start: the holdover returned to %s", state_name(returned)));
+    check(hold_again == hold_at + 1,
+          $sformatf("REACQUIRE with the fade start: HOLDOVER at cycle %0d, the fade alone at %0d",
+                    hold_again, hold_at));
+    collide_pass(WITH_LOCK_LOSS, hold_at, hold_again, returned);
+    check(hold_again == hold_at && returned == int'(LFE_ST_T_TRACK),
+          $sformatf("lock loss with the fade start: HOLDOVER at cycle %0d (alone %0d), returned to %s",
+                    hold_again, hold_at, state_name(returned)));
+
+    // REACQUIRE during HOLDOVER makes the return an entry, and ENABLE clear ends it
+    power_on_reset();
+    configure(int'(LFE_MODE_SINGLE));
+    open_stream(1'b0);
+    acquire(settled, opened);
+    wait_state(LFE_ST_T_TRACK, 8192, "tracking");
+    tick(200);
+    add_fade(lfe_tb_stream_clocks(stream) + 20, 15.0, 800);
+    wait_state(LFE_ST_HOLDOVER, 400, "fade");
+    tick(50);
+    command(LFE_CMD_REACQUIRE);
+    tick(16);
+    expect_state(LFE_ST_HOLDOVER, "REACQUIRE in HOLDOVER");
+    wait_state(LFE_ST_T_ACQ, 1200, "return after REACQUIRE in HOLDOVER");
+    wait_state(LFE_ST_T_TRACK, ACQUIRE_LIMIT, "tracking after the second fade");
+    add_fade(lfe_tb_stream_clocks(stream) + 20, 15.0, 800);
+    wait_state(LFE_ST_HOLDOVER, 400, "third fade");
+    write(LFE_REG_CTRL, 0);
+    tick(16);
+    expect_state(LFE_ST_IDLE, "ENABLE clear in HOLDOVER");
+    read_status(status);
+    check(!status[LFE_STATUS_STALE] && !status[LFE_STATUS_GATE_OPEN],
+          $sformatf("STATUS 0x%08h in IDLE", status));
+
+    // ENABLE cleared with a commit in flight: the commit completes and applies
+    write(LFE_REG_INT_STATUS, '1);
+    write(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_DUAL)));
+    write(LFE_REG_CTRL, 32'h1 << LFE_CTRL_ENABLE);
+    command(LFE_CMD_COMMIT);
+    write(LFE_REG_CTRL, 0);
+    tick(16);
+    expect_state(LFE_ST_IDLE, "ENABLE clear with a commit in flight");
+    read_status(status);
+    check(!status[LFE_STATUS_COMMIT_BUSY] && field(status, LFE_STATUS_MODE_LSB, 2) == LFE_MODE_DUAL,
+          $sformatf("STATUS 0x%08h after a commit with ENABLE cleared", status));
+    expect_interrupts(32'h1 << LFE_INT_COMMIT_DONE, 32'h1 << LFE_INT_COMMIT_DONE,
+                      "commit with ENABLE cleared");
+    figures = $sformatf("fade start seen at cycle %0d of the pass, REACQUIRE in that step, in HOLDOVER, ENABLE clear in HOLDOVER and during a commit",
+                        hold_at);
+  endtask
