@@ -62,8 +62,8 @@ on, every cycle without ``s_axis_tvalid`` is a missing beat. It is counted in
 ``CNT_MISSING`` and raises ``INT_STATUS.MISSING``. The missing beat updates nothing, the
 timing detector and the tap adaptation skip the terms of the next beat that reach back
 into it, and every output beat that touches it is invalid. A missing beat
-changes no sequencer state, but a run of missing beats longer than ``HOLD_CFG`` is treated
-like a fade that outlasted the holdover limit. Clearing ENABLE stops the stream, and beats
+changes no sequencer state, but after a run of missing beats longer than ``HOLD_CFG`` the
+next delivered beat sends the front end to T_ACQ. Clearing ENABLE stops the stream, and beats
 are ignored until ENABLE is set again.
 
 Each converter is delayed by 0 to 7 samples (``DESKEW``) before anything else, and the
@@ -142,8 +142,10 @@ value  state       what happens
 
 The end of a fade returns to the state that was left, after a grace period
 (``FADE_CFG.GRACE``) in which lock loss cannot act. A holdover longer than
-``HOLD_CFG.LIMIT`` blocks sets ``STATUS.STALE``, raises ``INT_STATUS.HOLD_LIMIT`` and makes
-the return go to T_ACQ. Timing unlocked for ``TDWELL.UNLOCK`` blocks in T_TRACK, or the
+``HOLD_CFG.LIMIT`` blocks raises ``INT_STATUS.HOLD_LIMIT``, closes the gate and starts the
+front end again through IDLE and LEVEL, as ENABLE does, because only LEVEL takes a new
+fade reference and a lasting drop would otherwise never end the fade. A run of missing
+beats past the limit sets ``STATUS.STALE`` instead. Timing unlocked for ``TDWELL.UNLOCK`` blocks in T_TRACK, or the
 REACQUIRE command, sends the front end to T_ACQ with the frequency integrator and the taps
 kept. The timing unit's section gives the exact rules.
 
@@ -343,8 +345,8 @@ FADE_CFG.DEPTH, HYST   fade depth below the reference and hysteresis, log2 power
                        (85 is 4 dB of power)
 FADE_CFG.REF_SH        the fade reference averages over 2^REF_SH blocks
 FADE_CFG.GRACE         blocks after a fade in which lock loss cannot act
-HOLD_CFG.LIMIT         blocks of holdover, or of missing beats in a row, before the return
-                       goes to T_ACQ
+HOLD_CFG.LIMIT         blocks of holdover before the restart, or of missing beats in a
+                       row before the return goes to T_ACQ
 DESKEW.XI to YQ        delay of each converter in samples
 DC_CFG.SH, ENABLE      DC estimate averaging over 2^SH blocks, and its subtraction
 CMA_CFG.MU_ACQ, TRK    CMA step 2^-MU before and after convergence
@@ -375,7 +377,7 @@ bits     name            meaning
 [10:9]   MODE            the active polarization mode, 3 shown as 2
 11       GEAR_TRK        the timing loop uses the tracking gains
 12       RUNNING         the input stream runs
-13       STALE           the last holdover or run of missing beats passed HOLD_CFG.LIMIT
+13       STALE           the last run of missing beats passed HOLD_CFG.LIMIT
 =======  ==============  ==================================================================
 
 Counters

@@ -142,7 +142,7 @@ module lfe_timing_seq (
   wire hold_pass = csr_enable && in_hold && (hold_count == hold_limit);
   wire gap_pass = csr_enable && in_loop && !valid && !csr_reacquire && (gap_count == hold_limit);
   wire limit_pass = hold_pass || gap_pass;
-  wire return_as_entry = return_entry || (in_hold && (csr_reacquire || hold_pass));
+  wire return_as_entry = return_entry || (in_hold && csr_reacquire);
 
   // state step
   reg [LFE_STATE_W-1:0] state_next;
@@ -185,8 +185,12 @@ module lfe_timing_seq (
             state_next = LFE_ST_T_TRACK;
           end
         end
+        // A holdover that passes HOLD restarts through IDLE, where the level unit drops
+        // the fade and its reference, because a lasting drop never ends the fade.
         LFE_ST_HOLDOVER: begin
-          if (valid && !lvl_fade) begin
+          if (hold_pass) begin
+            state_next = LFE_ST_IDLE;
+          end else if (valid && !lvl_fade) begin
             if (return_as_entry) begin
               state_next = LFE_ST_T_ACQ;
               enter_acq  = 1'b1;

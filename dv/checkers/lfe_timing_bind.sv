@@ -21,5 +21,6 @@ bind lfe_timing lfe_timing_checker u_timing_checker (
     .seq_tap_init   (seq_tap_init),
     .seq_gate_clear (seq_gate_clear),
     .seq_fade_start (seq_fade_start),
-    .seq_fade_end   (seq_fade_end)
+    .seq_fade_end   (seq_fade_end),
+    .seq_hold_limit (seq_hold_limit)
 );

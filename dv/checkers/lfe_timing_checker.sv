@@ -21,7 +21,8 @@ module lfe_timing_checker (
     input logic        seq_tap_init,
     input logic        seq_gate_clear,
     input logic        seq_fade_start,
-    input logic        seq_fade_end
+    input logic        seq_fade_end,
+    input logic        seq_hold_limit
 );
 
   // Only the state codes apply here.
@@ -146,6 +147,9 @@ module lfe_timing_checker (
   a_from_hold: assert property (@(posedge clk) disable iff (!rst_n)
     in_hold ##1 armed |-> !in_level);
 
+  a_hold_limit_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    (in_hold && csr_enable) ##1 (armed && in_idle) |-> seq_hold_limit);
+
   a_level_settled: assert property (@(posedge clk) disable iff (!rst_n)
     (in_level && !(tim_valid_s6 && lvl_settled)) ##1 armed |-> !in_acq);
 
@@ -156,7 +160,7 @@ module lfe_timing_checker (
     (in_loop && !(tim_valid_s6 && lvl_fade)) ##1 armed |-> !in_hold);
 
   a_hold_until_fade_end: assert property (@(posedge clk) disable iff (!rst_n)
-    (in_hold && csr_enable && !(tim_valid_s6 && !lvl_fade)) ##1 armed |-> in_hold);
+    (in_hold && csr_enable && !(tim_valid_s6 && !lvl_fade)) ##1 armed |-> in_hold || seq_hold_limit);
 
   a_resume_track: assert property (@(posedge clk) disable iff (!rst_n)
     (in_hold && !held_from_track) ##1 armed |-> !in_track);

@@ -861,21 +861,25 @@ static void test_single_run(bench_t *b, int lanes)
     check(b, "FADE_START and FADE_END", (events >> LFE_FX_INT_FADE_START) & (events >> LFE_FX_INT_FADE_END) & 1u, 1);
     check(b, "no lock loss through the fade", reg_read(b, LFE_FX_REG_CNT_LOCK_LOSS), 0);
 
-    /* a holdover past HOLD_CFG returns through T_ACQ and closes the gate */
+    /* a lasting drop past HOLD_CFG restarts through IDLE, closes the gate and
+       reacquires through LEVEL and T_ACQ at the lower level */
     reg_write(b, LFE_FX_REG_HOLD_CFG, 20);
     reg_write(b, LFE_FX_REG_CMD, LFE_FX_CMD_COMMIT);
-    for (int k = 0; k < 150; k++) {
-        bpsk_beat(b, 10, 0, 0);
-        stream_cycle(b, &st, 1);
-    }
-    check(b, "long fade in HOLDOVER", b->obs.seq_state, LFE_FX_ST_HOLDOVER);
-    check(b, "STALE after HOLD", b->obs.seq_stale, 1);
-    reached = run_until_state(b, &st, LFE_FX_ST_T_ACQ, 200, 40, 0);
-    check(b, "return after HOLD enters T_ACQ", reached >= 0, 1);
+    reached = run_until_state(b, &st, LFE_FX_ST_HOLDOVER, 150, 10, 0);
+    check(b, "lasting drop enters HOLDOVER", reached >= 0, 1);
+    reached = run_until_state(b, &st, LFE_FX_ST_IDLE, 40, 10, 0);
+    check_range(b, "IDLE after 21 steps in HOLDOVER", reached, 18, 24);
     cycle(b);
     cycle(b);
-    check(b, "gate closed on entry to T_ACQ", b->obs.cma_gate_open, 0);
+    check(b, "gate closed by the restart", b->obs.cma_gate_open, 0);
     check(b, "HOLD_LIMIT raised", (reg_read(b, LFE_FX_REG_INT_STATUS) >> LFE_FX_INT_HOLD_LIMIT) & 1u, 1);
+    check(b, "fade dropped by the restart", b->obs.lvl_fade, 0);
+    reached = run_until_state(b, &st, LFE_FX_ST_LEVEL, 4, 10, 0);
+    check(b, "LEVEL after IDLE", reached >= 0, 1);
+    reached = run_until_state(b, &st, LFE_FX_ST_T_ACQ, 400, 10, 0);
+    check(b, "T_ACQ entered at the lower level", reached >= 0, 1);
+    reg_write(b, LFE_FX_REG_HOLD_CFG, 0x10000);
+    reg_write(b, LFE_FX_REG_CMD, LFE_FX_CMD_COMMIT);
 
     /* REACQUIRE acts at the edge after its write */
     reached = run_until_state(b, &st, LFE_FX_ST_T_TRACK, 200, 40, 0);

@@ -226,10 +226,15 @@ static void sequencer(const lfe_fx_obs_t *w, const lfe_fx_timing_t *cur, uint32_
     if (s == LFE_FX_ST_HOLDOVER) {
         int entry = cur->return_entry;
 
+        /* a holdover past HOLD restarts through IDLE, which drops the fade */
         if (cur->hold == hold_limit) {
-            tim->stale = 1;
+            tim->stale = 0;
             tim->hold_limit = 1;
-            entry = 1;
+            tim->gate_clear = 1;
+            tim->return_entry = 0;
+            tim->gap = 0;
+            tim->state = LFE_FX_ST_IDLE;
+            return;
         }
         tim->hold = cur->hold < COUNT25_MAX ? cur->hold + 1 : COUNT25_MAX;
         if (reacquire) {
