@@ -225,6 +225,7 @@ module lfe_cma (
   wire [7:0] rho_off_field = late_active[2*MU_W+LFE_CONV_RHO_OFF_LSB+:8];
 
   wire [3:0] conv_sh = late_used[MU_W+:MU_W];
+  wire [3:0] conv_sh_active = late_active[MU_W+:MU_W];
   wire [15:0] disp_cfg = late_active[2*MU_W+:16];
   wire [COUNT_W-1:0] count_limit = late_used[2*MU_W+32+:COUNT_W];
 
@@ -658,6 +659,7 @@ module lfe_cma (
       .disp_x_s7     (disp_x_s7),
       .disp_y_s7     (disp_y_s7),
       .conv_sh       (conv_sh),
+      .conv_sh_active(conv_sh_active),
       .dual          (dual_active),
       .disp_cfg      (disp_cfg),
       .rho_on        (rho_on),

@@ -1,6 +1,7 @@
 // Convergence flag. The block dispersion of the used rows updates an exponential average at
 // edge 8, and one clock later the flag sets or clears against the CONV_CFG thresholds with
-// hysteresis. In DUAL both rows must also show a separated output for the flag to set.
+// hysteresis. In DUAL both rows must also show a separated output for the flag to set, and
+// in every mode the average must have taken 2^CONV_SH updates since it was last cleared.
 
 module lfe_cma_conv #(
     parameter integer DISP_W = 25
@@ -14,6 +15,7 @@ module lfe_cma_conv #(
     input [DISP_W-1:0] disp_x_s7,
     input [DISP_W-1:0] disp_y_s7,
     input [       3:0] conv_sh,
+    input [       3:0] conv_sh_active,
 
     input        dual,
     input [15:0] disp_cfg,
@@ -34,6 +36,7 @@ module lfe_cma_conv #(
   localparam integer AVG_W = BLK_W + AVG_FRAC;
   localparam integer THR_SHIFT = 14;
   localparam integer FIELD_W = 8;
+  localparam integer COUNT_W = 16;
 
   // block dispersion
   // The block dispersion drops the low bits of the sum.
@@ -45,6 +48,7 @@ module lfe_cma_conv #(
 
   // average
   reg [AVG_W-1:0] average;
+  reg [COUNT_W-1:0] update_count;
   reg primed;
   reg updated;
 
@@ -57,17 +61,22 @@ module lfe_cma_conv #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      average <= {AVG_W{1'b0}};
-      primed  <= 1'b0;
-      updated <= 1'b0;
+      average      <= {AVG_W{1'b0}};
+      update_count <= {COUNT_W{1'b0}};
+      primed       <= 1'b0;
+      updated      <= 1'b0;
     end else begin
       updated <= update && !clear;
       if (clear) begin
-        average <= {AVG_W{1'b0}};
-        primed  <= 1'b0;
+        average      <= {AVG_W{1'b0}};
+        update_count <= {COUNT_W{1'b0}};
+        primed       <= 1'b0;
       end else if (update) begin
         average <= primed ? average_next[AVG_W-1:0] : disp_scaled;
         primed  <= 1'b1;
+        if (!update_count[COUNT_W-1]) begin
+          update_count <= update_count + 1'b1;
+        end
       end
     end
   end
@@ -78,21 +87,26 @@ module lfe_cma_conv #(
   wire [FIELD_W-1:0] disp_off = disp_cfg[LFE_CONV_DISP_OFF_LSB+:FIELD_W];
   reg disp_low_s9;
   reg disp_high_s9;
+  reg held_s9;
   reg updated_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disp_low_s9  <= 1'b0;
       disp_high_s9 <= 1'b0;
+      held_s9      <= 1'b0;
       updated_s9   <= 1'b0;
     end else begin
       disp_low_s9 <= average < {{(AVG_W - FIELD_W - THR_SHIFT) {1'b0}}, disp_on, {THR_SHIFT{1'b0}}};
       disp_high_s9 <= average > {{(AVG_W - FIELD_W - THR_SHIFT) {1'b0}}, disp_off, {THR_SHIFT{1'b0}}};
+      held_s9 <= (update_count >> conv_sh_active) != {COUNT_W{1'b0}};
       updated_s9 <= updated && !clear;
     end
   end
 
-  wire flag_on = disp_low_s9 && (!dual || &rho_on);
+  // The hold-off keeps the flag down until the average has seen 2^CONV_SH blocks. The first
+  // block loads the average whole and can read as converged from the starting taps alone.
+  wire flag_on = held_s9 && disp_low_s9 && (!dual || &rho_on);
   wire flag_off = disp_high_s9 || (dual && |rho_off);
 
   always @(posedge clk or negedge rst_n) begin

@@ -19,5 +19,8 @@ bind lfe_cma lfe_cma_checker u_cma_checker (
     .cma_converged     (cma_converged),
     .cma_converged_rise(cma_converged_rise),
     .cma_gate_open     (cma_gate_open),
-    .cma_singular      (cma_singular)
+    .cma_singular      (cma_singular),
+    .stats_clear       (stats_clear),
+    .stats_update      (stats_update),
+    .conv_sh_active    (conv_sh_active)
 );

@@ -19,7 +19,10 @@ module lfe_cma_checker (
     input        cma_converged,
     input        cma_converged_rise,
     input        cma_gate_open,
-    input        cma_singular
+    input        cma_singular,
+    input        stats_clear,
+    input        stats_update,
+    input [ 3:0] conv_sh_active
 );
 
   localparam logic [1:0] SINGLE = 2'd0;
@@ -52,6 +55,19 @@ module lfe_cma_checker (
   // starting X row, a and b
   wire [47:0] identity = {12'd0, 12'd0, 12'd0, lvl_tap0};
   wire [47:0] swapped = {12'd0, lvl_tap0, 12'd0, 12'd0};
+
+  // average updates since the last clear, for the flag hold-off
+  int unsigned updates;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      updates <= 0;
+    end else if (stats_clear) begin
+      updates <= 0;
+    end else if (stats_update) begin
+      updates <= updates + 1;
+    end
+  end
 
   // a clock whose edge may move the taps for a reason other than adaptation
   wire tap_event = ing_commit_s2 || seq_state == ST_IDLE || seq_tap_init;
@@ -105,6 +121,12 @@ module lfe_cma_checker (
   // convergence flag
   a_converged_rise: assert property (@(posedge clk) disable iff (!rst_n)
     armed |-> cma_converged_rise == (cma_converged && !$past(cma_converged)));
+
+  // The rise of block n follows its edge 10, and its update count and CONV_SH are those of
+  // the cycle after its edge 8, two clocks back.
+  a_converged_hold_off: assert property (@(posedge clk) disable iff (!rst_n)
+    armed && $past(armed, 2) && cma_converged_rise |->
+      $past(updates, 2) >= (32'd1 << $past(conv_sh_active, 2)));
 
   // output gate
   a_gate_open_cause: assert property (@(posedge clk) disable iff (!rst_n)
