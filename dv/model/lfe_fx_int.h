@@ -333,9 +333,9 @@ typedef struct {
 #define LFE_FX_ACC_MIN (-2047 * 1024)
 #define LFE_FX_ACC_MAX (2048 * 1024 - 1)
 #define LFE_FX_CMA_PAIRS 4
-/* Monitor results discarded after a re-initialization. Blocks n + 1 to n + 5 read the old Y
-   row in their s2 clock, while block n + 6 already reads the new one. */
-#define LFE_FX_CMA_DISCARD 5
+#define LFE_FX_CMA_K_MAX 131071
+#define LFE_FX_CMA_FD_RESET (1 << 20)
+#define LFE_FX_CMA_UPDATES_MAX (1 << 15)
 
 /* complex value of two integer components */
 typedef struct {
@@ -343,14 +343,38 @@ typedef struct {
     int64_t im;
 } lfe_fx_cplx_t;
 
-/* per-block CMA data from the s2 clock, carried to edge 6 */
+/* samples of a pair, t = 2j + sample */
+enum { LFE_FX_SAMPLE_CURRENT = 0, LFE_FX_SAMPLE_PREVIOUS = 1 };
+
+/* one pair of one row at edges 6 and 7 */
 typedef struct {
-    lfe_fx_cplx_t x[LFE_FX_CMA_PAIRS][2];   /* scaled samples, [pair][previous, current] */
-    lfe_fx_cplx_t y[LFE_FX_CMA_PAIRS][2];
-    int shift;                              /* MU + E */
-    int64_t monitor_m;
-    int64_t monitor_pp;                     /* P_X * P_Y */
+    lfe_fx_cplx_t z[2];                     /* row outputs by sample */
+    lfe_fx_cplx_t v[2][2];                  /* scaled inputs [sample][x or y] */
+    lfe_fx_cplx_t u[2][2];                  /* reference-weighted inputs [sample][x or y] */
+} lfe_fx_cma_pair_in_t;
+
+typedef struct {
+    lfe_fx_cplx_t h[2];                     /* H_x and H_y */
+    lfe_fx_cplx_t p;
+    int64_t disp;                           /* d^2 of both samples */
+    lfe_fx_cplx_t p_squared;
+    int64_t power_product;                  /* (P_c >>> 4) (P_q >>> 4) */
+} lfe_fx_cma_pair_out_t;
+
+/* per-block data from the s2 clock to edge 6 */
+typedef struct {
+    lfe_fx_cplx_t v[LFE_FX_CMA_PAIRS][2][2];       /* scaled inputs [pair][sample][x or y] */
+    lfe_fx_cplx_t u[2][LFE_FX_CMA_PAIRS][2][2];    /* [row][pair][sample][x or y], edge 5 */
     int commit;
+    int ok;                                 /* mode at edge 3 not FROZEN */
+    int sep;                                /* mode at edge 3 is DUAL */
+    int mu_sep;
+    int step;                               /* h = MU + E + 1 */
+    int64_t monitor_dm;
+    int64_t monitor_pp;                     /* P_X * P_Y */
+    int64_t monitor_limit;                  /* FRAC * P_X * P_Y, edge 5 */
+    int grad_drop;                          /* a load or re-init at edges 3 to 7 */
+    int monitor_drop;                       /* a re-init at edges 3 to 7 */
 } lfe_fx_cma_early_t;
 
 /* per-block results from edge 6, carried to edge 8 */
@@ -358,23 +382,26 @@ typedef struct {
     int valid;
     int prev_valid;
     int usable;                             /* at least one usable pair */
-    lfe_fx_cplx_t grad[2][2];               /* G[row][x or y] */
-    int64_t sum_s2[2];                      /* sum of s^2 of each row */
-    int64_t monitor_m;
-    int64_t monitor_pp;
-    int below;
-    int shift;
     int commit;
+    int ok;
+    int step;
+    int below;
+    int grad_drop;
+    int monitor_drop;
+    lfe_fx_cplx_t grad[2][2];               /* G[row][x or y] */
+    int64_t disp[2];                        /* D_r */
+    lfe_fx_cplx_t stat_p[2];                /* S_r */
+    int64_t stat_power[2];                  /* B_r */
 } lfe_fx_cma_late_t;
 
 typedef struct {
     int32_t acc[4][2];                      /* a, b, c, d by I and Q */
-    uint32_t mode_cfg;                      /* MODE and GATE_POL, edge 3 */
-    uint32_t cma_cfg_mu;                    /* MU fields, edge 3 */
-    uint32_t sing_frac;                     /* edge 7 */
-    uint32_t sing_count;                    /* edge 8 */
-    uint32_t cma_cfg_avg;                   /* SEP_SH and CONV_SH, edge 8 */
-    uint32_t conv_cfg;                      /* edge 8 */
+    uint32_t mode_cfg;                      /* active copies and the edge they load at */
+    uint32_t cma_cfg_mu;                    /* 3, MU_ACQ, MU_TRK, MU_SEP */
+    uint32_t sing_frac;                     /* 5 */
+    uint32_t sing_count;                    /* 8 */
+    uint32_t cma_cfg_avg;                   /* 8, SEP_SH and CONV_SH */
+    uint32_t conv_cfg;                      /* 8 */
 
     lfe_fx_cplx_t tail_x;                   /* lane N - 1 of the slot before, raw */
     lfe_fx_cplx_t tail_y;
@@ -386,12 +413,33 @@ typedef struct {
     lfe_fx_cma_late_t s6;
     lfe_fx_cma_late_t s7;
 
+    /* separation reference of each row */
+    int ref_q_i[2];
+    int ref_q_q[2];
+    int ref_shift[2];                       /* s */
+    int ref_kexp[2];
+    int ref_kon[2];
+
+    /* averages */
+    lfe_fx_cplx_t avg_m[2];
+    lfe_fx_cplx_t avg_f[2];
+    int64_t avg_fd[2];
+    int64_t avg_disp;                       /* AD */
+    int primed;                             /* AD has had an update since its clear */
+    uint32_t updates;                       /* U */
+    int updated;                            /* the averages updated at the last edge */
+
+    /* threshold compares of edge 9 */
+    int evaluate;
+    int low;
+    int high;
+    int held;
+    int64_t rho_mag[2];
+    int64_t rho_on[2];
+    int64_t rho_off[2];
+
     uint32_t count;
-    int discard;
     int singular;
-    int64_t avg_disp;
-    int primed;
-    int updated;
     int converged;
     int converged_rise;
     int gate_open;
@@ -500,7 +548,13 @@ int lfe_fx_cma_mode(uint32_t mode_cfg);
 void lfe_fx_cma_present(const lfe_fx_cma_t *cma, uint32_t *taps);
 int32_t lfe_fx_acc_load(int tap);
 int32_t lfe_fx_acc_add(int32_t acc, int64_t delta);
-void lfe_fx_cma_monitor(const uint32_t *taps, int64_t *m, int64_t *pp);
+void lfe_fx_cma_monitor(const uint32_t *taps, int64_t *dm, int64_t *pp);
+void lfe_fx_cma_reference(lfe_fx_cplx_t m, int *q_i, int *q_q, int *shift);
+void lfe_fx_cma_kexp(int q_i, int q_q, int shift, int *kexp, int *kon);
+lfe_fx_cplx_t lfe_fx_cma_weight(int q_i, int q_q, lfe_fx_cplx_t v, int previous, int mu_sep);
+int64_t lfe_fx_cma_kterm(int64_t power, int shift);
+void lfe_fx_cma_pair(const lfe_fx_cma_pair_in_t *in, int k_on, int k_shift,
+                     lfe_fx_cma_pair_out_t *out);
 
 #ifdef __cplusplus
 }

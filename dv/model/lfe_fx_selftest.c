@@ -786,6 +786,7 @@ static void test_single_run(bench_t *b, int lanes)
     uint32_t status;
     uint32_t events;
     int fade_steps = -1;
+    int rise_at = -1;
 
     memset(&st, 0, sizeof(st));
     start(b, lanes);
@@ -809,7 +810,9 @@ static void test_single_run(bench_t *b, int lanes)
     check(b, "SINGLE d is conj(a)", b->obs.cma_taps[3], b->obs.cma_taps[0]);
     check(b, "SINGLE c is -conj(b)", b->obs.cma_taps[2], 0);
 
-    /* CMA and convergence */
+    /* CMA and convergence. The first T_TRACK clock updates the averages at its closing
+       edge, held sees the 256th update at edge 9 and the flag follows at edge 10. This
+       signal reads as converged from the start, so the rise is seen in clock 258 exactly. */
     reached = run_until_state(b, &st, LFE_FX_ST_T_TRACK, 2000, 40, 0);
     check(b, "SINGLE run reaches T_TRACK", reached >= 0, 1);
     for (int k = 0; k < 6000; k++) {
@@ -817,6 +820,8 @@ static void test_single_run(bench_t *b, int lanes)
         if (k >= 4000)
             level += beat_power(b, lanes) / 2000.0;
         stream_cycle(b, &st, 1);
+        if (b->obs.cma_converged_rise && rise_at < 0)
+            rise_at = k + 1;
         if (k >= 5000 && b->out.m_axis_x_tvalid) {
             power_sum += mean_power(&b->out.x, lanes);
             power_beats++;
@@ -832,6 +837,7 @@ static void test_single_run(bench_t *b, int lanes)
     status = reg_read(b, LFE_FX_REG_STATUS);
     check(b, "STATUS state T_TRACK", status & 7u, LFE_FX_ST_T_TRACK);
     check(b, "STATUS converged", (status >> 4) & 1u, 1);
+    check(b, "flag held off for 2^CONV_SH updates", rise_at, 258);
     check(b, "STATUS gate open", (status >> 5) & 1u, 1);
     check(b, "STATUS tracking gear", (status >> 11) & 1u, 1);
     events = reg_read(b, LFE_FX_REG_INT_STATUS);
@@ -1191,8 +1197,202 @@ static void test_modes_and_monitor(bench_t *b, int lanes)
     check(b, "DUAL mode active", b->obs.cma_mode, LFE_FX_MODE_DUAL);
 }
 
+/* separation arithmetic against double */
+
+static double cabs2(double re, double im)
+{
+    return sqrt(re * re + im * im);
+}
+
+static int random_range(bench_t *b, int low, int high)
+{
+    return low + (int)(next_random(b) % (uint32_t)(high - low + 1));
+}
+
+/* q = 2^s conj(m) / R^2 with 8 fraction bits, its larger part in 128 to 256, and the k
+   exponent within half an octave of 2^-s |q|^2 */
+static void test_reference(bench_t *b)
+{
+    int wrong_shift = 0;
+    int wrong_q = 0;
+    int wrong_range = 0;
+    int wrong_k = 0;
+
+    for (int trial = 0; trial < 4000; trial++) {
+        int bits = trial % 31;
+        lfe_fx_cplx_t m;
+        double larger;
+        int q_i, q_q, shift, kexp, kon, expected_shift;
+
+        m.re = bits ? (int64_t)(next_random(b) % (1u << bits)) : 0;
+        m.im = bits ? (int64_t)(next_random(b) % (1u << bits)) : 0;
+        if (next_random(b) & 1u)
+            m.re = -m.re;
+        if (next_random(b) & 1u)
+            m.im = -m.im;
+        larger = fmax(fabs((double)m.re), fabs((double)m.im));
+        expected_shift = larger >= 256.0 ? 19 - (int)floor(log2(larger)) : 12;
+
+        lfe_fx_cma_reference(m, &q_i, &q_q, &shift);
+        lfe_fx_cma_kexp(q_i, q_q, shift, &kexp, &kon);
+        wrong_shift += shift != expected_shift;
+        if (fabs(q_i - ldexp((double)m.re, shift - 12)) > 0.5 ||
+            fabs(q_q + ldexp((double)m.im, shift - 12)) > 0.5)
+            wrong_q++;
+        if (larger >= 256.0 && (fmax(abs(q_i), abs(q_q)) < 128 || fmax(abs(q_i), abs(q_q)) > 256))
+            wrong_range++;
+        if (kon != (q_i != 0 || q_q != 0))
+            wrong_k++;
+        if (kon) {
+            double octaves = log2(((double)q_i * q_i + (double)q_q * q_q) / 65536.0);
+            double level = octaves < -2.5 ? -2.0 : (octaves > 3.5 ? 3.0 : octaves);
+
+            if (fabs(shift - kexp - level) > 0.5 + 1e-9)
+                wrong_k++;
+        }
+    }
+    check(b, "reference shift from the leading one", wrong_shift, 0);
+    check(b, "reference q against 2^(s - 12) conj(m)", wrong_q, 0);
+    check(b, "normalized q in 128 to 256", wrong_range, 0);
+    check(b, "k exponent against 2^-s |q|^2", wrong_k, 0);
+
+    /* ends of the range */
+    {
+        lfe_fx_cplx_t m = {0, 0};
+        int q_i, q_q, shift, kexp, kon;
+
+        lfe_fx_cma_reference(m, &q_i, &q_q, &shift);
+        lfe_fx_cma_kexp(q_i, q_q, shift, &kexp, &kon);
+        check(b, "m = 0 gives s = 12", shift, 12);
+        check(b, "m = 0 turns the k term off", kon, 0);
+        m.re = -(1 << 29);
+        m.im = (1 << 29) - 1;
+        lfe_fx_cma_reference(m, &q_i, &q_q, &shift);
+        check(b, "largest m gives s = -10", shift, -10);
+        check(b, "largest m, q_I", q_i, -128);
+        check(b, "largest m, q_Q", q_q, -128);
+        m.re = 300;
+        m.im = -600;
+        lfe_fx_cma_reference(m, &q_i, &q_q, &shift);
+        check(b, "m of 600 LSB, s", shift, 10);
+        check(b, "m of 600 LSB, q_Q is conj", q_q, 150);
+    }
+}
+
+/* One pair of one row: the weighted inputs and H against the exact complex form
+     H = e_c conj(v_c) + conj(q p) z_q conj(v_c) + e_q conj(v_q) + q p z_c conj(v_q)
+   with e = (R - |z|^2 - k |z_p|^2) z, all scaled as the unit scales them. The bound adds up
+   the floors of s, W, u, C and p. Swapping p for conj(p) must leave that bound on most
+   pairs whose separation part is large, or the comparison could not tell. */
+static void test_separation_pair(bench_t *b)
+{
+    int wrong_u = 0;
+    int wrong_h = 0;
+    int wrong_stats = 0;
+    int caught = 0;
+    int separating = 0;
+    double worst = 0.0;
+
+    for (int trial = 0; trial < 20000; trial++) {
+        lfe_fx_cma_pair_in_t in;
+        lfe_fx_cma_pair_out_t out;
+        int q_i = random_range(b, -511, 511);
+        int q_q = random_range(b, -511, 511);
+        int mu_sep = random_range(b, 0, 3);
+        int k_shift = random_range(b, -4, 15);
+        int k_on = (trial & 3) != 0;
+        int limit = trial % 5 == 0 ? 127 : 70;
+        double z_re[2], z_im[2], power[2], error[2], p_re, p_im;
+
+        for (int t = 0; t < 2; t++) {
+            in.z[t].re = random_range(b, -limit - 1, limit);
+            in.z[t].im = random_range(b, -limit - 1, limit);
+            z_re[t] = (double)in.z[t].re;
+            z_im[t] = (double)in.z[t].im;
+            power[t] = z_re[t] * z_re[t] + z_im[t] * z_im[t];
+            for (int v = 0; v < 2; v++) {
+                in.v[t][v].re = random_range(b, -512, 508);
+                in.v[t][v].im = random_range(b, -512, 508);
+                in.u[t][v] = lfe_fx_cma_weight(q_i, q_q, in.v[t][v], t, mu_sep);
+            }
+        }
+        for (int t = 0; t < 2; t++) {
+            double k = k_on ? fmin(ldexp(power[t ^ 1], -k_shift), 131071.0) : 0.0;
+
+            error[t] = (2048.0 - power[t] - k) / 16.0;
+        }
+        p_re = (z_re[0] * z_re[1] + z_im[0] * z_im[1]) / 16.0;
+        p_im = (z_im[0] * z_re[1] - z_re[0] * z_im[1]) / 16.0;
+        lfe_fx_cma_pair(&in, k_on, k_shift, &out);
+
+        for (int v = 0; v < 2; v++) {
+            double h_re = 0.0, h_im = 0.0, bound = 0.0;
+            double wrong_re = 0.0, wrong_im = 0.0;
+            double sep_size = 0.0;
+
+            for (int t = 0; t < 2; t++) {
+                int partner = t ^ 1;
+                double v_re = (double)in.v[t][v].re, v_im = (double)in.v[t][v].im;
+                /* q on the current sample, conj(q) on the previous one */
+                double r_im = t == 0 ? q_q : -q_q;
+                double u_re = (q_i * v_re - r_im * v_im) / (256 << mu_sep);
+                double u_im = (q_i * v_im + r_im * v_re) / (256 << mu_sep);
+                double w_re = (z_re[t] * v_re + z_im[t] * v_im) / 64.0;
+                double w_im = (z_im[t] * v_re - z_re[t] * v_im) / 64.0;
+                double c_re = (z_re[partner] * u_re + z_im[partner] * u_im) / 64.0;
+                double c_im = (z_im[partner] * u_re - z_re[partner] * u_im) / 64.0;
+                double rot_im = t == 0 ? -p_im : p_im;
+                double c_size = cabs2(c_re, c_im) + sqrt(2.0) + cabs2(z_re[partner], z_im[partner]) * sqrt(2.0) / 64.0;
+
+                if (u_re - in.u[t][v].re < 0.0 || u_re - in.u[t][v].re >= 1.0 ||
+                    u_im - in.u[t][v].im < 0.0 || u_im - in.u[t][v].im >= 1.0)
+                    wrong_u++;
+                h_re += error[t] * w_re + p_re * c_re - rot_im * c_im;
+                h_im += error[t] * w_im + p_re * c_im + rot_im * c_re;
+                wrong_re += error[t] * w_re + p_re * c_re + rot_im * c_im;
+                wrong_im += error[t] * w_im + p_re * c_im - rot_im * c_re;
+                sep_size += cabs2(p_re, p_im) * cabs2(c_re, c_im);
+                bound += 1.0625 * (cabs2(w_re, w_im) + sqrt(2.0)) + fabs(error[t]) * sqrt(2.0) +
+                         sqrt(2.0) * c_size +
+                         cabs2(p_re, p_im) * (sqrt(2.0) + cabs2(z_re[partner], z_im[partner]) * sqrt(2.0) / 64.0);
+            }
+            {
+                double miss = cabs2((double)out.h[v].re - h_re, (double)out.h[v].im - h_im);
+
+                if (miss > bound)
+                    wrong_h++;
+                worst = fmax(worst, miss / bound);
+                if (sep_size > 4.0 * bound) {
+                    separating++;
+                    caught += cabs2((double)out.h[v].re - wrong_re, (double)out.h[v].im - wrong_im) > bound;
+                }
+            }
+        }
+
+        /* statistics of the pair */
+        {
+            double d_c = floor((2048.0 - power[0]) / 16.0);
+            double d_q = floor((2048.0 - power[1]) / 16.0);
+            double p2_re = p_re * p_re - p_im * p_im;
+            double p2_im = 2.0 * p_re * p_im;
+            double p2_bound = sqrt(2.0) * (2.0 * cabs2(p_re, p_im) + sqrt(2.0));
+
+            if ((double)out.disp != d_c * d_c + d_q * d_q ||
+                (double)out.power_product != floor(power[0] / 16.0) * floor(power[1] / 16.0) ||
+                cabs2((double)out.p_squared.re - p2_re, (double)out.p_squared.im - p2_im) > p2_bound)
+                wrong_stats++;
+        }
+    }
+    check(b, "weighted inputs are q v' floored", wrong_u, 0);
+    check(b, "pair terms within the truncations", wrong_h, 0);
+    check(b, "pair statistics", wrong_stats, 0);
+    check_range(b, "worst pair term over its bound", worst, 0.0, 1.0);
+    check_range(b, "pair terms with a large separation part", separating, 5000, 40000);
+    check_range(b, "swapped conjugate caught", separating ? (double)caught / separating : 0.0, 0.9, 1.0);
+}
+
 /* One CMA step against its real-valued form,
-   dT = 2^-MU g sum((R - |z|^2) z conj(x)) / R with g = M 2^-(9 + E),
+   dT = 2^-MU g sum((R - |z|^2) z conj(x)) / (2R) with g = M 2^-(9 + E),
    on a BPSK signal whose on-time samples all have the same magnitude. */
 static void test_cma_step(bench_t *b)
 {
@@ -1226,7 +1426,7 @@ static void test_cma_step(bench_t *b)
         if (k >= 2 && z_seen[0] == z_seen[1] && z_seen[1] == z_seen[2]) {
             double z = z_seen[(k - 2) % 3];
             double expected = pow(2.0, -15) * gain * 8.0 * (2048.0 - z * z) * z * 40.0 /
-                              2048.0 * 512.0 * 1024.0;
+                              4096.0 * 512.0 * 1024.0;
             double error = fabs((b->fx->cur.cma.acc[0][0] - before) / expected - 1.0);
 
             worst = error > worst ? error : worst;
@@ -1264,6 +1464,8 @@ int main(int argc, char **argv)
     test_command_timing(&bench);
     test_timing_loop(&bench);
     test_cma_step(&bench);
+    test_reference(&bench);
+    test_separation_pair(&bench);
     for (int lanes = 4; lanes <= 32; lanes *= 2) {
         test_latency_and_gaps(&bench, lanes);
         test_single_run(&bench, lanes);
