@@ -254,3 +254,77 @@ it. Each covering test or run named here exists. The simulation runs are part of
      - None. Holdover erases those beats, and the stale mark is listed in the README's
        known issues.
      - not covered by a test
+
+looper-FE
+---------
+
+The looper-FE architecture was reviewed in the same way before design work, by a reviewer
+who had no part in it and who worked the cases with small block models of its own
+(raised-cosine response with roll-off 0.5, 15 blocks of loop delay). Rows F1 to F6 are its
+findings. The double-model figures named here are in ``lfe_architecture.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 6 30 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - F1
+     - DUAL from the SOP [[1, j], [j, 1]] / sqrt(2) with identity taps: z_x = (s1 + j s2)
+       / sqrt(2) has constant modulus, so the CMA error is zero and the taps never move.
+       Crosstalk stays at 0 dB while the determinant monitor and the dispersion report a
+       healthy matrix. Over 12 random SOPs the crosstalk was -0.8 to -19 dB.
+     - high
+     - In DUAL each row also climbs the normalized differential non-circularity of its
+       output, and the convergence flag takes it in. Shown in the double model before the
+       lfe_cma RTL, with that SOP among the tests and the acquisition seeds.
+     - ``build/lfe_ref --report separation --sop j`` and ``--sop rand`` at 0 and 10 dB,
+       with ``--sep off`` showing the failure; ``make lfe-sim TEST=sop MODE=dual``
+       (``sop_dual_1``); ``make chain-sim TEST=dual``
+   * - F2
+     - MAX_STEP 1 at +100 ppm (0.82 steps per clock) in the 400 kHz acquisition gear: the
+       type-2 overshoot drives nu past one step per block, the backlog round(phi) - code
+       grows to thousands of steps and 5 of 60 seeds never lock within 2^14 blocks.
+     - high
+     - Anti-windup: phi is saturated to the applied code plus or minus MAX_STEP, and nu
+       to plus or minus MAX_STEP, so the code equals round(phi) after every update.
+     - ``build/lfe_ref --report pullin --max-step 1`` with and without
+       ``--no-anti-windup``; ``make formal`` (``lfe_timing_loop``); ``make lfe-sim
+       TEST=maxstep`` at MAX_STEP 1, 2 and 3
+   * - F3
+     - Chain at -5 dB in SINGLE with the gate waiting for polarization convergence: the
+       aligned dispersion is 0.49 of R^2 at -5 dB against 0.15 at 10 dB, so the flag never
+       settles, the gate closes and looper-CR reacquires on missing beats.
+     - high
+     - Convergence only opens the gate, which stays latched until IDLE, REACQUIRE or a
+       return to T_ACQ. The timing-lock reset thresholds hold lock from -5 dB up.
+     - ``make chain-sim TEST=lowsnr`` (``chain_lowsnr_reset`` in CI); the gate latch
+       assertions of ``lfe_cma_checker``
+   * - F4
+     - 10 dB, tracking at 50 kHz: the integrator makes the code dither between two steps
+       with variance f(1 - f) q^2 (q^2 / 6 on average), and the drift inside a beat adds
+       (0.82 q)^2 / 12 at 100 ppm, so the jitter came out 1.4 to 1.6 dB over the stated
+       theory and no design could meet the target.
+     - high
+     - The jitter target splits into the loop's phase demand against the linear theory,
+       and the sampling phase against that theory plus the code term.
+     - ``build/lfe_ref --report jitter`` at -5 to 10 dB, 50 and 200 kHz, 0 and 100 ppm
+   * - F5
+     - Acquisition gear at 100 kHz from +100 ppm: pull-in took 38,000 to 41,000 blocks,
+       2.4 times the 2^14 of the acquisition target.
+     - medium
+     - Acquisition gear 200 to 500 kHz, 400 kHz at reset, and the acquisition target taken
+       at the reset settings.
+     - ``build/lfe_ref --report pullin --bl 400e3`` over 60 seeds at +-100 ppm; the
+       acquire runs of ``make lfe-test-top``
+   * - F6
+     - DUAL converged, firmware writes MODE = FROZEN and COMMIT: the tap shadows were never
+       written, because writes were refused outside FROZEN, so the commit loads the reset
+       taps and looper-CR sees zero output or a rotated mixture.
+     - medium
+     - Outside FROZEN the tap shadows follow the live taps, and tap writes are accepted
+       while the shadow mode is FROZEN, so one commit applies both.
+     - ``make lfe-sim TEST=frozen``; ``make formal`` (``lfe_csr``)

@@ -1,7 +1,7 @@
 Timing
 ======
 
-The block runs on one 96 MHz clock (10.42 ns) and is synthesized for IHP SG13G2 at the
+looper-CR runs on one 96 MHz clock (10.42 ns) and is synthesized for IHP SG13G2 at the
 slow corner (1.08 V, 125 C) with ``make synth``. The constraints are in ``syn/lcr.sdc``:
 30 % of the period outside the block on every data port, a minimum delay of 0.2 ns, a
 clock uncertainty of 0.25 ns, and false paths from the reset and the PPS input, which
@@ -213,3 +213,194 @@ uncertainty and the repair margin. lcr_ingress kept its size then (2,043 cells a
 2,042, from 820 after synthesis), because its inputs are block ports that keep the
 0.2 ns of ``syn/lcr.sdc`` and most of its hold buffers lie on paths that start only at
 registers.
+
+looper-FE
+---------
+
+looper-FE runs on the same 96 MHz clock as looper-CR and is synthesized for the same
+corner. Every signal between its units is a register, as in looper-CR, and nothing in the
+datapath stalls.
+
+Stage map and latency
+~~~~~~~~~~~~~~~~~~~~~
+
+Edges are counted from the beat on ``s_axis``, and edge 1 samples it. The datapath takes
+six edges, so every beat leaves 6 clocks after it arrived (``LFE_LATENCY``), well inside
+the specification's 12.
+
+======  ==============================  ==============================================
+edge    register                        unit
+======  ==============================  ==============================================
+1       input beat, valid, missing      lfe_ingress
+2       deskew and DC removal           lfe_ingress
+3       samples and taps                lfe_pol
+4       sums of products, rounded       lfe_pol
+5       outputs saturated to 8 bits     lfe_pol
+6       output streams                  lfe_egress
+======  ==============================  ==============================================
+
+The side paths run beside the datapath and do not add to the latency. The level unit
+registers its block powers at edge 5 and its log2 at edge 7, the timing unit moves the
+code at edge 7, and the CMA unit loads the taps at edge 8 and its convergence flag at
+edge 10. ``lfe_architecture.rst`` gives the full stage map.
+
+Loop delay
+~~~~~~~~~~
+
+A beat moves the phase code at its edge 7, so the timing loop has a delay of 7 clocks in
+the block. The synthesizer adds its own 2 to 8 clocks from a code at the port to the beat
+it samples, so the loop delay is 9 to 15 blocks, and the double-model figures are taken
+at 15. The specification allows at most 7 clocks from an ADC beat to a code change it
+causes, so no stage can be added between the detector and the port without moving work
+out of another stage. The loop filter itself updates at every edge 7 from its own
+registers (phi, the code and nu), so that recurrence must close in one clock.
+
+The tap loop has a delay of D = 6 blocks. A gradient lands in the tap accumulators at
+edge 8, and the butterfly of the block six later registers the taps at its own edge 3.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/lfe.sdc`` holds the constraints of the block. The clock is 10.42 ns with 0.25 ns of
+uncertainty. Every data port has at most 30 % of the period outside the block and at least
+0.2 ns, outputs drive a load of 0.01 pF, and the path from ``rst_n`` is false because the
+reset enters through the synchronizer. ``syn/lfe_margin.sdc`` is ``lfe.sdc`` with 1.0 ns
+more clock uncertainty (1.25 ns in all), the synthesis aim of ``make lfe-synth``, for the
+reason given for looper-CR above. A clock met there leaves every path at least 1.0 ns of
+setup slack against ``lfe.sdc``.
+
+Result
+~~~~~~
+
+``make lfe-synth`` synthesizes ``lfe_top`` at 32 lanes against ``syn/lfe_margin.sdc``.
+
+===========================================  ===============
+figure                                       value
+===========================================  ===============
+cells                                        to be measured
+registers                                    to be measured
+area                                         to be measured
+setup slack beyond the 1.0 ns margin         to be measured
+latest path                                  to be measured
+===========================================  ===============
+
+The butterfly
+~~~~~~~~~~~~~
+
+The butterfly was synthesized alone, before the rest of looper-FE, to see whether its 512
+real multiplies per clock fit the clock and how much of the area budget they take. Each
+run reads ``rtl/lfe_pol_lane.v`` and ``rtl/lfe_pol.v`` with ``lfe_pol`` as the top and
+the lane count as its parameter, at the slow corner of the IHP SG13G2 cells (1.08 V,
+125 C) against ``syn/lfe_margin.sdc``. That SDC is ``syn/lfe.sdc`` at 96 MHz (10.42 ns)
+with 1.0 ns more clock uncertainty, so every slack below is the margin beyond 1.0 ns. The
+settings otherwise follow the project's synthesis script: flat netlist, balanced goal,
+register copies above a fan-out of 6. The runs used a short unit script
+rather than that script, because the project script then timed looper-CR's path classes
+and stopped when it found none of them. The unit script is not in the repository, so the
+runs cannot be repeated from the repository as it stands.
+
+First structure
+^^^^^^^^^^^^^^^
+
+The first version registered the four complex products of each lane at edge 3 and their
+rounded sums at edge 4.
+
+=====  =======  =========  ============  ==========  ============  ======
+lanes  cells    registers  area (um^2)   slack (ns)  ideal worst   time
+                                                     slack (ns)
+=====  =======  =========  ============  ==========  ============  ======
+32     214,499  7,897      2,416,019.5   +0.004      -2.02         1.9 min
+8      53,083   1,989      592,211.3     +0.05       -1.48         0.7 min
+4      26,781   1,002      297,414.1     +0.08       -1.27         0.3 min
+=====  =======  =========  ============  ==========  ============  ======
+
+The slack column is the setup slack of the synthesis layout estimate (wires, clock tree,
+port buffers) after repair, which is the figure that says whether 96 MHz is met. All three
+runs meet it. The ideal column is timed before repair with ideal clocks and only ranks the
+paths. Times are wall clock on two threads on a shared machine.
+
+The command, from the repository root, with the synthesis tool named in
+``tools/tools.mk`` as ``SYNTHESIS`` and the unit script as its first word::
+
+  $(SYNTHESIS) pol_synth.tcl syn/lfe_margin.sdc REPORT_FOLDER 32
+
+The last two words are the report folder and the lane count (8 and 4 for the other rows).
+
+Every latest path was the product stage, from an input bus (``ing_smp_s2`` or
+``cma_taps``) into an edge-3 product register of some lane. About 1.5 ns of it is the
+buffer tree that takes each tap bit to all 32 lanes. Synthesis spends the slack it is not
+asked for on area, which is why every run ends within a few picoseconds of its aim. The
+registers took about 16 % of the area at 32 lanes (246 flip-flops per lane), and nearly
+all of the rest is the sixteen 8 by 12 multiplies of each lane and the adders that join
+them.
+
+Registered inputs
+^^^^^^^^^^^^^^^^^
+
+The unit now registers the on-time samples of each lane and the taps (once for all lanes)
+at edge 3, and forms each output part as one sum of four products and the rounding half
+into the edge-4 register. The outputs are the same in every bit and every clock. A lane
+holds 114 flip-flops instead of 246, the adders that joined the products are gone, and the
+multiplies start from registers rather than from the tap bus and its buffer tree.
+
+We compared the candidates at 4 lanes, with a unit script that keeps every register and
+copies none, as for an equivalence proof. The three-multiply form of a complex product
+(``k = vI (tI + tQ)``, ``Re = k - tQ (vI + vQ)``, ``Im = k + tI (vQ - vI)``, with the tap
+sums formed once for all lanes) came out larger than the four multiplies it replaces, with
+one or with two tap sums, so it was not kept.
+
+=============================================  =======  =========  ===========  ==========
+version at 4 lanes                             cells    registers  area (um^2)  slack (ns)
+=============================================  =======  =========  ===========  ==========
+first structure                                26,731   1,001      296,664      +0.06
+three multiplies, one tap sum per tap          28,048   1,001      315,968      +0.006
+three multiplies, two tap sums per tap         27,707   1,001      311,078      +0.03
+whole sums at edge 3, saturation at edge 4     26,119   489        270,821      +0.06
+registered inputs, sums at edge 4 (kept)       24,978   569        265,578      +0.02
+registered inputs, saturation at edge 4        25,266   513        265,761      +0.07
+=============================================  =======  =========  ===========  ==========
+
+In the full synthesis of ``lfe_top`` at 32 lanes (``make lfe-synth``) the unit went from
+235,319 to 225,817 cells. Together with the narrower cross products of lfe_cma, the design
+lost 4,482 registers and 4.3 % of its area, and it met 96 MHz where the run before had
+missed by 0.65 ns. The 512 multiplies of the specification stay, so the unit remains
+above the figure of near 40,000 cells at 8 lanes in the looper-FE architecture (Budgets).
+We did not repeat the 8-lane run. At 4 lanes the unit fits the 40,000-cell layout rule.
+
+The CMA unit
+~~~~~~~~~~~~
+
+lfe_cma was synthesized alone in the same way, at the slow corner against
+``syn/lfe_margin.sdc``, with a unit script of the same kind that is not in the repository
+either. Its arguments are the SDC, a report folder and the lane count::
+
+  $(SYNTHESIS) cma_synth.tcl syn/lfe_margin.sdc REPORT_FOLDER LANES
+
+W and C are the sample and cross products of the gradient, truncated by 6 bits in the RTL
+as ``lfe_architecture.rst`` states them.
+
+=====================================  =====  =========  =========  ============  ==========
+version                                lanes  cells      registers  area (um^2)   slack (ns)
+=====================================  =====  =========  =========  ============  ==========
+W and C kept at full width             32     421,284    9,433      4,456,164     -0.37
+W and C truncated by 6 bits            32     371,194    8,464      3,930,049     +0.07
+W and C truncated by 6 bits            8      368,022    8,479      3,895,933     +0.14
+=====================================  =====  =========  =========  ============  ==========
+
+The slack is the layout estimate after repair. The latest path of the 32-lane run enters at
+``pol_zx_s5``, which the SDC of a unit run gives 30 % of the period as outside delay, and
+which leaves a register in ``lfe_top``. At 8 lanes it is the pair sum at edge 7. Only the
+sample selection depends on the lane count, so the unit stays near 370,000 cells at every
+lane count and cannot be laid out whole under the 40,000-cell rule.
+
+In the full synthesis of ``lfe_top`` at 32 lanes (``make lfe-synth``) the unit counted
+377,351 cells before and 373,922 after C was narrowed to the 14 bits its range needs.
+Counted by the registers that the gates feed, the edge-7 pair sums take 32 % of the unit,
+the reference weighting at edge 5 16 %, the cross products 14 % and the W products 11 %.
+Other exact forms were synthesized and not kept. Writing ``conj(p) C_c + p C_q`` as
+``pI S + j pQ D`` with ``S = C_q + C_c`` and ``D = C_q - C_c`` halves the separation
+products on paper, but one pair synthesized alone came to 7,359 cells written the old way
+and 7,188 the new, so synthesis already shares the common factor p. Shifting the
+weighted inputs by 8 ahead of the MU_SEP shift, or holding them in 20 bits, changed the
+weighting by less than 1 %. Summing the four pairs into the gradient register at edge 7
+missed the clock by 0.64 ns in a run of the row alone.

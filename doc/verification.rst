@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block has one testbench, ``lcr_tb``, which drives ``lcr_top`` and a bit-exact
+looper-CR has one testbench, ``lcr_tb``, which drives ``lcr_top`` and a bit-exact
 fixed-point C model of the whole block with the same inputs every clock and compares
 them every clock. The comparison covers every top-level output and the unit-boundary
 signals listed in ``architecture.rst``, so a mismatch names the first unit that differs.
@@ -338,3 +338,415 @@ at -5 dB under laser phase noise, and they are in the README's known issues. Not
 the release: the full-size netlist was neither laid out nor proved equal to the RTL, the
 netlist was simulated with the smoke test only, and no DRC or LVS deck beyond the
 router's own checks was run on the layouts.
+
+looper-FE
+---------
+
+The front end has its own testbench, ``lfe_tb``, built the same way as ``lcr_tb``. It
+drives ``lfe_top`` and the bit-exact C model of the front end with the same inputs every
+clock and compares them every clock. The channel model makes the ADC beats from the phase
+code that the block presents, so the timing loop is closed in simulation, and the
+double-precision models give the loop and adaptation figures of
+``lfe_architecture.rst``. Bound checkers hold the concurrent assertions of every unit and
+run in every simulation. A chain testbench runs the front end into looper-CR.
+
+The targets that the tests refer to are the specification's:
+
+======  =================================================================================
+target  requirement
+======  =================================================================================
+1       latency fixed and at most 12 clocks from ADC beat to output beat, the same for
+        every beat
+2       with the reset settings, timing lock and polarization convergence within 2^14
+        blocks of level settling, for any initial sampling phase, up to plus and minus
+        100 ppm, a random SOP, up to plus and minus 300 MHz of carrier offset, 10 dB and a
+        synthesizer latency of 8, over 20 seeds in SINGLE and 20 in DUAL (one of them the
+        SOP [[1, j], [j, 1]] / sqrt(2))
+3       rms error of phi against the true symbol phase within 1 dB of the linear theory,
+        and rms sampling error within 1 dB of that theory plus the code term, at -5, 0, 5
+        and 10 dB, tracking at 50 and 200 kHz, at 0 and 100 ppm
+4       with the SOP turning at 10 krad/s at 0 dB, output MER within 0.5 dB of a static
+        SOP, and in DUAL at 10 dB crosstalk below -20 dB
+5       output MER within 0.5 dB of the ideal receiver at 0 and 10 dB, SINGLE and DUAL
+6       looper-CR behind the front end (SINGLE, +100 ppm, random SOP) meets its
+        acquisition target at plus and minus 300 MHz and holds lock at -5 dB, BLT 0.0005
+        over 2^22 symbols
+7       96 MHz at the slow corner at full size with 1.0 ns held back, and layout at a
+        reduced lane count with every run under 40,000 cells
+======  =================================================================================
+
+Rows F1 to F6 are those of the looper-FE part of ``design_review.rst``.
+
+Models
+~~~~~~
+
+================  =========================================================================
+model             purpose
+================  =========================================================================
+channel and       PDM or single-polarization differential BPSK through a raised-cosine
+synthesizer       response, a unitary Jones matrix (fixed, random or turning), carrier offset
+                  and phase noise, fades, per-converter AWGN, scale, DC offset, 8-bit
+                  clipping and skew, a symbol-rate offset, and the synthesizer that applies
+                  the block's phase code to the beat L clocks later. It also gives the
+                  timing truth and the sent data of every beat (``lfe_channel.c``).
+double precision  the timing loop at the block rate with its whole delay (``lfe_double.c``),
+                  and the butterfly with CMA and the separation term (``lfe_double_cma.c``),
+                  for K_u, S_u(0), pull-in, jitter, lock statistics, separation, MER and
+                  the reset settings
+coefficients      Kp, Ki and their register codes from BL, xi and K_u (``lfe_coeffs.c``)
+bit-exact         every unit, the CSR and the top, stepped once per clock and compared with
+                  the RTL every clock over DPI (``lfe_fx_*.c``, ``lfe_fx_dpi.c``)
+================  =========================================================================
+
+``build/lfe_ref`` holds the double-precision models and the coefficient routine, and
+``make lfe-model-check`` runs its self-check (``build/lfe_ref --self-check``, the table
+in ``lfe_architecture.rst``, Timing loop model, Self-check). ``make lfe-model-fx-check``
+runs the self-test of the bit-exact model against the reset values and addresses of
+``rtl/include/lfe_regs.vh``, and also builds every model source as C++, because Verilator
+compiles DPI code that way.
+
+Testbench
+~~~~~~~~~
+
+Every clock the source hands the channel the phase code that the block presents in that
+clock, and the channel applies it to the beat it makes L clocks later (``SYNTH_LAT``, 8
+unless set). That beat goes onto ``s_axis`` unless the test skips it as a missing beat. A
+code that is unknown out of reset is taken as 0 and counted, and any such cycle fails the
+run. The loop in simulation is therefore the loop of the receiver, with the block's 7
+clocks and the synthesizer's L.
+
+The comparison steps the model at every clock edge with the inputs of the cycle that ends
+there. Every cycle it compares ``m_axis_x`` and ``m_axis_y`` (``tvalid`` always, ``tdata``
+while valid), ``phase_code``, ``pready`` and ``irq``, and out of reset ``pslverr`` and
+``prdata``. Out of reset it also compares the unit-boundary signals of
+``lfe_architecture.rst`` through hierarchical references. The sample vectors
+``ing_smp_s2``, ``pol_zx_s5`` and ``pol_zy_s5`` and the block powers are compared only for
+slots that the model has valid, because invalid slots carry no data. A mismatch names the
+differing signal (the lane or converter sample of a vector), and the run stops four
+clocks after the first mismatch. ``NOMODEL=1`` turns the comparison off, which the long
+runs use.
+
+The scoreboard checks the output against the channel's truth, independently of the
+model. An output beat belongs to the ADC beat exactly 6 clocks earlier, so every valid
+output beat must have a delivered input beat there, and its lanes are decoded
+differentially against the symbols of both tributaries in that beat. At 8 dB and above
+a beat that decodes against neither fails the run. The bit errors of each output against
+its better tributary must stay within a bound, differential BPSK 3 dB below the operating
+point plus five standard deviations, so a wrong tributary, lane order or latency fails on
+half the bits. The sampling error of every input beat is taken from the channel's truth
+in code steps.
+Every clock out of reset the code may move by at most 3 steps modulo 128 (MAX_STEP in the
+``maxstep`` test), and in reset no output beat may be valid and ``pready`` must be low.
+
+``make lfe-sim TEST=name`` runs one test. ``SEED``, ``MODE`` (single or dual), ``LANES``
+(32, 8 or 4), ``ESN0_DB``, ``PPM``, ``DF_MHZ``, ``MAX_STEP``, ``SYNTH_LAT`` and ``NBLK``
+(blocks of decoding) set the run, ``NOMODEL=1`` turns the comparison off and ``XINIT=1``
+starts every register of the block from random values. A run passes only with a zero exit
+and a PASS line in its log in ``build/lfe_tb``. ``make lfe-test-top`` starts every CI run
+of ``dv/tb/lfe_tb.mk``, as many at a time as ``LFE_TB_JOBS`` (the core count unless set),
+and prints ``N passed, M failed``.
+
+Tests
+~~~~~
+
+Every test is self-checking, runs with a fixed seed and ends with the checks above. The
+CI run names are those of ``LFE_TB_TESTS`` and ``LFE_TB_TESTS_SMALL`` in
+``dv/tb/lfe_tb.mk``, where each run's settings are written.
+
+========  ==========================================================  ==================
+test      what it checks                                              target or row
+========  ==========================================================  ==================
+smoke     SINGLE and DUAL at 10 dB: the gate opens within 2^14        2, F5
+          blocks of the level settling (four times that below
+          10 dB), the decoded bits meet the bound, X carries the
+          sent tributary in SINGLE and X and Y carry different
+          ones in DUAL, rms sampling error under 1/8 symbol at 32
+          lanes (times sqrt(32 / N) at N lanes, at most 1/4
+          symbol), no Y beat in SINGLE, STATUS in T_TRACK with
+          every lock, gate and convergence bit, no missing beat,
+          lock loss or fade counted. The acquire runs start from
+          plus and minus 100 ppm and up to plus and minus 300 MHz
+          (one with a synthesizer latency of 2), the low runs at
+          -5 and 0 dB, the long runs over 65,536 blocks, and
+          ``xinit_3`` from random register values. ``sep_dual_3``
+          runs with MU_SEP 4, and ``rho_dual_2`` with RHO_ON at
+          180/256, where the flag waits for the rho averages
+          rather than the hold-off
+latency   every valid output beat leaves exactly 6 clocks after a     1
+          delivered beat and decodes against it, with runs of one
+          or two missing beats every 37 to 60 clocks, each run
+          making exactly one gap and every missing beat counted in
+          CNT_MISSING
+missing   one missing beat is counted, raises MISSING and makes one   errors and limits
+          gap without a state change, a run under HOLD_CFG sets no
+          STALE, no HOLD_LIMIT and no lock loss, and a run past it
+          sets STALE, enters T_ACQ exactly 8 clocks after the
+          stream resumes, raises HOLD_LIMIT and closes the gate,
+          and STALE clears in T_TRACK
+skew      converters 3, 0, 7 and 5 samples late with DC offsets of    deskew and DC
+          -20, 10, 30 and -5 codes decode once DESKEW delays each     removal
+          to 7, every DC estimate comes within a code of its
+          offset, and one missing beat costs two output beats
+clip      with a DC offset of 100 codes the clip counters equal the   clip and
+          clipped codes of the delivered beats, and with FROZEN taps  saturation
+          of exactly 3 the saturation counters equal the output       counts
+          components at the rails
+fade      a 15 dB fade in T_TRACK: HOLDOVER, nu frozen and the code   holdover
+          moving by exactly nu per block within a step, rms
+          sampling error under 64 steps through the fade, return to
+          T_TRACK without a gap, a lock loss or a second fade
+          counted; a fade in T_ACQ returns to T_ACQ; a lasting
+          10 dB drop with HOLD_CFG at 600 goes to IDLE at exactly
+          the 601st step in HOLDOVER with HOLD_LIMIT and a gate
+          clear, then to LEVEL with the fade flag clear, never
+          sets STALE or FADE_END, and acquires again at the lower
+          level
+lockloss  nu matches the symbol-rate offset within 0.02 steps plus    sequencer
+          5 %, REACQUIRE keeps nu, enters T_ACQ and closes the gate
+          without counting a lock loss, and with the thresholds out
+          of reach T_ACQ follows exactly UNLOCK (100) blocks after
+          the flag fell, counted and flagged
+enable    ENABLE clear stops the output in the next cycle, IDLE       sequencer
+          holds the code for 300 clocks with taps and nu at 0, and
+          the block acquires again after ENABLE
+collide   three passes of one stimulus from reset: a fade alone       requests that
+          returns to T_TRACK, REACQUIRE in the step of the fade       meet
+          start enters T_ACQ and HOLDOVER one block later and
+          returns to T_ACQ, and a lock loss completing in that step
+          gives HOLDOVER in the same step and returns to T_TRACK;
+          then REACQUIRE in HOLDOVER makes the return an entry,
+          ENABLE clear in HOLDOVER goes to IDLE with STALE and the
+          gate clear, and a commit with ENABLE cleared still
+          completes and applies
+sop       DUAL from [[1, j], [j, 1]] / sqrt(2) separates the two      F1, 4 (decoding
+          tributaries; firmware then copies the X row into the Y      only)
+          row through FROZEN, and with DUAL resumed the monitor
+          re-initializes the Y row between COUNT - 6 and COUNT + 8
+          clocks later, counts and flags it, and the separation
+          comes back. In SINGLE from a Y-heavy SOP the starting
+          taps are the swapped identity and X carries the tributary
+maxstep   MAX_STEP 1, 2 and 3 at plus and minus 100 ppm: no code      F2
+          move beyond MAX_STEP, code wraps within a factor of two
+          of the offset's, decoded bits and sampling error within
+          their bounds
+frozen    FROZEN from a converged DUAL with one commit holds the      F6
+          taps in use, which stay put over 2,000 clocks with X
+          keeping its tributary, and firmware taps with the rows
+          swapped make X and Y trade tributaries
+modes     SINGLE keeps the Y row the complement of X within 4 LSB     modes
+          and sends no Y beat, a commit to DUAL separates without a
+          gap in X, and SINGLE again keeps X on its tributary
+commits   24 commits of gains, DESKEW, CMA_CFG and LEVEL_CFG in       commit
+          traffic each complete with COMMIT_DONE, and a commit whose
+          block B is a missing beat applies from block B (UNLOCK 7,
+          T_ACQ exactly 7 blocks after the flag fell)
+settings  in DUAL under traffic, with the model compare on (the       tap rules, monitor,
+          test fails without it): SING_CFG with FRAC 0 never fires    flag hold-off,
+          and with FRAC 255 and COUNT 0 fires on equal rows,          commit
+          CMA_CFG changed in flight, the flag falls with DISP_ON
+          and DISP_OFF at 0 and then stays down for 600 blocks with
+          CONV_SH 15 and rises with CONV_SH 4, a fade, SINGLE and
+          back, mode 3 shown as FROZEN with taps of -2048 loaded as
+          -2047, and steps of 2^-1 driving taps to their bounds
+reset     reset values at power-on, reset in T_ACQ and in T_TRACK     reset rules
+          with the outputs and ``irq`` low at once, the code 0 in
+          reset, an access across the end of reset with 2 or more
+          wait states, an access without wait states and a beat in
+          the first cycle after it, and lock again
+regs      register walk (RW fields, read-only writes refused, tap     registers
+          writes refused outside FROZEN and accepted in it), six
+          unmapped addresses, byte strobes, COMMIT_DONE with
+          ``irq`` and its W1C, and a shadow write held through a
+          commit and not lost
+========  ==========================================================  ==================
+
+The reduced builds run part of the suite against the model at 8 lanes (``smoke``,
+``xinit``, an acquire run, ``latency``, ``fade``, ``maxstep``, ``reset``, ``regs`` and
+``settings``) and at 4 lanes (``smoke``, ``xinit``, ``missing``, ``skew``, ``maxstep``,
+``regs`` and ``settings``), with
+the same bounds. The testbench scales ``DF_MHZ`` by N / 32, so that an offset keeps its
+share of fs/4. ``lanes8_acquire_single_33`` gives -266.7, which is -66.7 MHz at 8 lanes.
+
+Runs that fail today stay in the suite. They are named in ``LFE_TB_KNOWN_FAIL`` in
+``dv/tb/lfe_tb.mk`` with the reason for each, ``make lfe-test-top`` reports them apart,
+and a listed run that starts to pass fails the target, so the list cannot go stale. No run
+is listed at present.
+
+Chain testbench
+~~~~~~~~~~~~~~~
+
+``lfe_chain_tb`` runs looper-FE into looper-CR. The channel model makes the four converter
+beats of every clock and takes the phase code that ``lfe_top`` presents, so the timing
+loop is closed through the synthesizer model as in ``lfe_tb``. The X output feeds one
+``lcr_top``, and a DUAL build adds a second one on the Y output. Both blocks carry their
+bound checkers.
+
+::
+
+  make chain-sim TEST=acquire SEED=3 DF_MHZ=300
+  make chain-sim TEST=lowsnr SEED=9 NSYM=4194304
+  make chain-sim TEST=dual SEED=3 LANES=8 DF_MHZ=75
+  make chain-test        # the CI runs, at 8 lanes
+  make chain-target6     # the full runs at 32 lanes, outside CI
+
+A run passes only with a zero exit and a PASS line in its log in ``build/chain``. These
+make variables set a run:
+
+=========  ============  ==========================================================
+variable   default       meaning
+=========  ============  ==========================================================
+TEST       (none)        ``acquire``, ``lowsnr`` or ``dual``
+SEED       1             data, noise, SOP and starting sampling phase
+LANES      32            lane count of both blocks, 32 or 8
+DF_MHZ     see below     carrier offset
+ESN0_DB    10 or -5      Es/N0 per tributary
+NSYM       see below     symbols in the measurement window
+PPM        100           symbol-rate offset of the free-running sampling clock
+BLT        0.0005        looper-CR noise bandwidth in ``lowsnr``
+SYNTH_LAT  8             clocks from a phase code to the beat it samples
+TLOCK_SH   reset         averaging of the front end's timing lock detector
+=========  ============  ==========================================================
+
+Every test starts from reset with a random SOP and a random sampling phase, in SINGLE
+(DUAL in ``dual``), with the front end at its reset settings, so the output gate also
+waits for polarization convergence. looper-CR is enabled first, and its stream starts when
+the gate opens.
+
+``acquire`` is looper-CR's acquisition target behind the front end. looper-CR keeps its
+reset settings, and lock must come within 2^18 symbols of its AGC settling from
+``DF_MHZ`` (300 at 32 lanes, 75 at 8 lanes, the same share of fs/4). The front end must
+open its gate within 2^14 blocks of its own level settling.
+
+``lowsnr`` sets looper-CR up as its own -5 dB runs do. Both gears get the gains of the
+coefficient routine for ``BLT`` at the operating point, the lock thresholds are 0.6 and
+0.3 of rho / (1 + rho), and the FLL is off, so ``DF_MHZ`` defaults to 0. After lock and
+the loop's settling time, the window of ``NSYM`` symbols (2^22 by default) must pass with
+lock held, no missing beat at looper-CR and no timing lock loss in the front end. At -5 dB
+the front end may take well over 2^14 blocks to open its gate, so the test waits up to
+2^18.
+
+``dual`` is ``acquire`` with both looper-CR instances, or ``lowsnr`` when ``ESN0_DB`` is
+-4.5 or lower. The two outputs must carry different tributaries, with crosstalk below
+-20 dB when Es/N0 is 5 dB or more.
+
+The channel records which symbol lies nearest each on-time sample of every ADC beat, and
+an output beat of the front end belongs to the ADC beat 6 clocks earlier, so the bench
+knows the transmitted symbol behind every lane that looper-CR takes in. Slips of the
+carrier are found without looper-CR's help. Each input beat of looper-CR is rotated by the
+lane phases of its NCO and correlated with the transmitted symbols of both tributaries,
+averaged over about 256 symbols, because one beat at -5 dB and 8 lanes is too noisy. Its
+angle is the loop's phase error, and a slip is a move of more than 3/8 cycle away from the
+BPSK point the loop sat on. ``CNT_SLIP_POS`` and ``CNT_SLIP_NEG`` must equal these slips,
+each way. The same correlation picks the tributary that an output carries, and its share
+of the power in the other tributary gives the crosstalk. Decoded bits of locked beats are
+compared with the sent bits, up to an inversion of every bit. The bound is the coherent
+DBPSK error rate 1.5 dB below the operating point (looper-CR's own 1 dB and the front
+end's 0.5 dB of implementation loss), plus five standard deviations, three errors and two
+for every slip.
+
+============================  ===================================================  ======
+run                           settings                                             target
+============================  ===================================================  ======
+chain_acquire_1, _2           ``acquire`` at 8 lanes from +75 and -75 MHz          6
+chain_dual_3                  ``dual`` at 8 lanes from +75 MHz                     6
+chain_lowsnr_reset            ``lowsnr`` at 8 lanes over 2^20 symbols, reset       6, F3
+                              TLOCK_CFG (2^13 blocks)
+chain_lowsnr_1                the same with TLOCK_CFG.SH at 15                     6, F3
+target6_acquire_p300, _m300   ``acquire`` at 32 lanes from +300 and -300 MHz       6
+target6_lowsnr                ``lowsnr`` at 32 lanes over 2^22 symbols             6
+target6_dual                  ``dual`` at 32 lanes from +300 MHz                   6
+============================  ===================================================  ======
+
+The ``chain_*`` runs are those of ``make chain-test``, at 8 lanes so that CI takes about a
+minute, and the ``target6_*`` runs those of ``make chain-target6``. At 8 lanes 2^20 symbols
+hold lock over as many clocks as 2^22 do at 32, and the offsets are the share of fs/4 that
+300 MHz is at 32 lanes. The timing lock detector averages blocks, so at 8 lanes it sees a
+quarter of the symbols per block. ``chain_lowsnr_1`` is in ``CHAIN_KNOWN_FAIL``, because
+with the 2^15-block average it loses the front end's timing lock twice at -5 dB, the gate
+closes and looper-CR reacquires on the missing beats.
+
+Assertions
+~~~~~~~~~~
+
+The checkers in ``dv/checkers`` (listed in ``lfe_checkers.f``) are bound to their units in
+every simulation of ``lfe_tb`` and of the chain testbench.
+
+====================  ======================================================================
+checker               what it asserts
+====================  ======================================================================
+lfe_ingress_checker   stream state and missing-beat events, valid, commit and previous-valid
+                      delays, touch on invalid slots and after a missing run, clip counts 0
+                      on invalid slots and in range, DC estimates cleared without ENABLE,
+                      held in HOLDOVER and not moved by invalid slots
+lfe_level_checker     valid delay, powers 0 on invalid slots and in range, averages cleared
+                      in IDLE and frozen where the state holds them, log and normalization
+                      in range and following the log, starting tap range, flags clear in
+                      IDLE, no fade in LEVEL, the fade reference
+lfe_timing_checker    code steps within MAX_STEP, phi rounding to the code and within half a
+                      step of it, nu within MAX_STEP, clear and coast, lock flag cleared,
+                      frozen, gained and lost with its pulses, legal states and every
+                      sequencer edge, HOLDOVER past HOLD to IDLE, the missing-beat rule and
+                      the sequencer outputs
+lfe_pol_checker       slot flags three clocks on, saturation counts 0 on invalid slots and in
+                      range, identity and swapped identity taps passing the samples through
+lfe_cma_checker       tap range and the SINGLE complement, taps held in FROZEN and HOLDOVER
+                      and cleared in IDLE, starting taps, the FROZEN load at a commit, the
+                      singularity pulse only in DUAL with the Y row the complement, the
+                      convergence rise and hold-off, the separation reference and weighted
+                      inputs within their ranges, the gate's opening cause, latch and clear
+lfe_egress_checker    no valid beat in reset, X and Y valid from the previous cycle's slot,
+                      gate, ENABLE and mode, Y never in SINGLE and only beside X, data of a
+                      valid beat equal to the butterfly output of the cycle before
+lfe_csr_checker       APB handshake and wait states, the commit window, shadows held while
+                      the marker travels, tap shadows, interrupts and ``irq``, counters and
+                      snapshots
+====================  ======================================================================
+
+Formal proofs
+~~~~~~~~~~~~~
+
+Three harnesses in ``dv/formal`` run with ``make formal`` beside looper-CR's, under the
+same rule (a zero exit and PASS in the status file). Each drives its unit's inputs freely
+after a reset and proves by k-induction, so the properties hold at any distance from
+reset. The times are those of one ``make formal``, which took 1 min 47 s in all with the
+three looper-CR jobs.
+
+===============  ===========  ======  =====  ==============================================
+job              size         depth   time   covers
+===============  ===========  ======  =====  ==============================================
+lfe_timing_loop  loop filter  2       1 s    every code step within M, phi within half a
+                 alone                       step of the new code and within M of the code
+                                             it was saturated against, nu within M, IDLE
+                                             and LEVEL holding the code, and phi, code and
+                                             nu equal to the loop filter arithmetic
+lfe_egress       2 lanes      4       < 1 s  no valid beat in reset, each valid condition
+                                             on its own and together, Y only beside X and
+                                             never in SINGLE, data of a valid beat
+lfe_csr          4 lanes      12      59 s   APB handshake, wait states only for held
+                                             writes and never longer than a commit, one
+                                             request per COMMIT and busy for exactly 8
+                                             clocks, shadows held in flight, errors,
+                                             registers, interrupts with an event winning
+                                             over W1C, saturating counters with CNT_CLEAR
+                                             winning, status, snapshots and observation
+===============  ===========  ======  =====  ==============================================
+
+The timing loop harness takes free detector terms, states, slot validity and MODE_CFG
+commits, and keeps a copy of the code and the step limit of the clock before, which is why
+it needs two clocks. The egress proof needs four, because the base case must reach the
+second edge after reset to see a valid beat. The register block's harness keeps a register
+model of its own with the reset values of the register map, so its counters are checked at
+0xFFFFFFFF, which no simulation reaches. The same rules run in simulation in
+``lfe_timing_checker``, ``lfe_egress_checker`` and ``lfe_csr_checker``.
+
+Coverage and mutants
+~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` builds ``lfe_tb`` under Verilator as it does ``lcr_tb`` and runs the CI
+runs of ``LFE_TB_TESTS`` that are not known failures. The cover points of the front end
+are in ``dv/coverage/lfe_cover.sv``. Line, branch and cover-point figures for looper-FE:
+not yet measured.
+
+The looper-FE rows of ``dv/mutants/mutants.tsv`` are one-line faults in its units, run by
+``make mutants`` as looper-CR's are. Rows caught, proved equal and waived: not yet
+measured.
