@@ -9,6 +9,7 @@ LFE_TB_DUT := lfe_top
 LFE_TB_MODEL_SRCS = $(or $(LFE_FX_DPI_SRCS),$(filter-out %_selftest.c,$(wildcard dv/model/lfe_fx_*.c)))
 LFE_TB_C_SOURCES = -I dv/model $(LFE_TB_DIR)/lfe_tb_dpi.c dv/model/lcr_rng.c \
   dv/model/lfe_channel.c $(LFE_TB_MODEL_SRCS)
+LFE_TB_C_SOURCES += $(LFE_TB_DIR)/lfe_tb_targets_dpi.c
 
 TEST ?= smoke
 SEED ?= 1
@@ -21,7 +22,8 @@ LFE_TB_DEFINES = $(call sim_define,LFE_TB_LANES,$(LANES))
 LFE_TB_PLUSARGS = +TEST=$(TEST) +SEED=$(SEED) $(if $(ESN0_DB),+ESN0_DB=$(ESN0_DB)) \
   $(if $(PPM),+PPM=$(PPM)) $(if $(DF_MHZ),+DF_MHZ=$(DF_MHZ)) $(if $(MAX_STEP),+MAX_STEP=$(MAX_STEP)) \
   $(if $(SYNTH_LAT),+SYNTH_LAT=$(SYNTH_LAT)) $(if $(MODE),+MODE=$(MODE)) \
-  $(if $(NBLK),+NBLK=$(NBLK)) $(if $(NOMODEL),+NOMODEL)
+  $(if $(NBLK),+NBLK=$(NBLK)) $(if $(NOMODEL),+NOMODEL) $(if $(CMA_CFG),+CMA_CFG=$(CMA_CFG)) \
+  $(if $(CONV_CFG),+CONV_CFG=$(CONV_CFG))
 
 # XINIT=1 starts every register of the DUT from random values
 LFE_TB_COMMAND = $(if $(XINIT),\
@@ -46,11 +48,16 @@ LFE_TB_COMMAND = $(if $(XINIT),\
 #   clip: the clip counters equal the clipped codes of the delivered beats, and with taps
 #     of exactly 3 the saturation counters equal the output components at the rails;
 #   missing, fade, lockloss, collide, regs, commits: directed, exact to the clock where the
-#     interface fixes it.
+#     interface fixes it;
+#   settings: monitor, convergence flag, modes and steps changed under traffic, each change
+#     seen to take effect, with the model compare on every clock (the test fails without it);
+#   sep_dual_3 and rho_dual_2 are smoke runs with MU_SEP 4 and SEP_SH 5, and with RHO_ON at
+#     180/256, where the flag waits for the rho averages rather than the hold-off.
 LFE_TB_TESTS := smoke_single_1 smoke_dual_2 xinit_3 acquire_single_4 acquire_dual_5 \
   acquire_dual_6 acquire_single_17 latency_1 missing_1 skew_1 clip_1 fade_1 lockloss_1 \
   enable_1 collide_1 sop_dual_1 sop_single_2 maxstep1_1 maxstep2_2 maxstep3_3 frozen_1 modes_1 \
-  commits_1 reset_1 regs_1 low_single_11 low_dual_10 long_single_7 long_dual_8
+  commits_1 reset_1 regs_1 low_single_11 low_dual_10 long_single_7 long_dual_8 settings_1 \
+  sep_dual_3 rho_dual_2
 LFE_TB_RUN_smoke_single_1 := TEST=smoke SEED=1 MODE=single NBLK=16384
 LFE_TB_RUN_smoke_dual_2 := TEST=smoke SEED=2 MODE=dual NBLK=16384
 LFE_TB_RUN_xinit_3 := TEST=smoke SEED=3 MODE=dual NBLK=2048 XINIT=1
@@ -78,15 +85,18 @@ LFE_TB_RUN_reset_1 := TEST=reset SEED=1
 LFE_TB_RUN_regs_1 := TEST=regs SEED=1
 LFE_TB_RUN_low_single_11 := TEST=smoke SEED=11 MODE=single ESN0_DB=-5 NBLK=8192
 LFE_TB_RUN_low_dual_10 := TEST=smoke SEED=10 MODE=dual ESN0_DB=0 NBLK=8192
-# long runs, with the model compare off
-LFE_TB_RUN_long_single_7 := TEST=smoke SEED=7 MODE=single PPM=60 DF_MHZ=120 NBLK=65536 NOMODEL=1
-LFE_TB_RUN_long_dual_8 := TEST=smoke SEED=8 MODE=dual PPM=-80 DF_MHZ=-200 NBLK=65536 NOMODEL=1
+LFE_TB_RUN_long_single_7 := TEST=smoke SEED=7 MODE=single PPM=60 DF_MHZ=120 NBLK=65536
+LFE_TB_RUN_long_dual_8 := TEST=smoke SEED=8 MODE=dual PPM=-80 DF_MHZ=-200 NBLK=65536
+LFE_TB_RUN_settings_1 := TEST=settings SEED=1
+LFE_TB_RUN_sep_dual_3 := TEST=smoke SEED=3 MODE=dual NBLK=8192 CMA_CFG=000854A7
+LFE_TB_RUN_rho_dual_2 := TEST=smoke SEED=2 MODE=dual NBLK=2048 CONV_CFG=10B4C090
 
 # the reduced builds, with the same bounds
 LFE_TB_TESTS_SMALL := lanes8_smoke_dual_1 lanes8_xinit_2 lanes8_acquire_single_33 \
   lanes8_latency_1 lanes8_fade_1 \
   lanes8_maxstep1_1 lanes8_reset_1 lanes8_regs_1 lanes4_smoke_single_1 lanes4_smoke_dual_2 \
-  lanes4_xinit_3 lanes4_missing_1 lanes4_skew_2 lanes4_maxstep3_1 lanes4_regs_1
+  lanes4_xinit_3 lanes4_missing_1 lanes4_skew_2 lanes4_maxstep3_1 lanes4_regs_1 \
+  lanes8_settings_2 lanes4_settings_3
 LFE_TB_RUN_lanes8_smoke_dual_1 := TEST=smoke SEED=1 MODE=dual LANES=8
 LFE_TB_RUN_lanes8_xinit_2 := TEST=smoke SEED=2 MODE=single NBLK=2048 XINIT=1 LANES=8
 LFE_TB_RUN_lanes8_acquire_single_33 := TEST=smoke SEED=33 MODE=single PPM=75 DF_MHZ=-266.7 NBLK=2048 LANES=8
@@ -102,33 +112,19 @@ LFE_TB_RUN_lanes4_missing_1 := TEST=missing SEED=1 LANES=4
 LFE_TB_RUN_lanes4_skew_2 := TEST=skew SEED=2 PPM=-70 LANES=4
 LFE_TB_RUN_lanes4_maxstep3_1 := TEST=maxstep SEED=1 MAX_STEP=3 PPM=100 LANES=4
 LFE_TB_RUN_lanes4_regs_1 := TEST=regs SEED=1 LANES=4
+LFE_TB_RUN_lanes8_settings_2 := TEST=settings SEED=2 LANES=8
+LFE_TB_RUN_lanes4_settings_3 := TEST=settings SEED=3 LANES=4
 
 # Runs that fail today and stay in the suite, each with its reason. lfe-test-top reports
-# them apart and fails if one of them passes, so the list is kept current.
-#   Every run that reaches T_TRACK differs from the model at the first CMA update: the
-#   step that lfe_cma adds to the taps is half of rnd(G 2^10, MU + E), which the model
-#   and an independent recomputation of G agree on (in lanes8_latency_1, cycle 942, a and
-#   b move by -45 and (-18, -9) LSB where -89 and (-37, -19) are due).
-#   lanes8_acquire_single_33 also decodes a beat against neither tributary right after
-#   the gate opens (with the model compare off): in SINGLE the dispersion average starts
-#   from 0, so the convergence flag rises three blocks into T_TRACK while the taps still
-#   move by a tenth of their size per block.
-#   The regs runs differ from the model in pready: a write to a shadow register whose
-#   setup phase falls in a commit is held, so pready must be low in that setup phase too,
-#   and lfe_csr drives it high there and low from the access phase on.
-LFE_TB_KNOWN_FAIL := smoke_single_1 smoke_dual_2 xinit_3 acquire_single_4 acquire_dual_5 \
-  acquire_dual_6 acquire_single_17 latency_1 missing_1 skew_1 clip_1 fade_1 lockloss_1 \
-  enable_1 collide_1 sop_dual_1 sop_single_2 maxstep1_1 maxstep2_2 maxstep3_3 frozen_1 \
-  modes_1 commits_1 reset_1 regs_1 low_single_11 low_dual_10 lanes8_smoke_dual_1 \
-  lanes8_xinit_2 lanes8_acquire_single_33 lanes8_latency_1 lanes8_fade_1 lanes8_maxstep1_1 \
-  lanes8_reset_1 lanes8_regs_1 lanes4_smoke_single_1 lanes4_smoke_dual_2 lanes4_xinit_3 \
-  lanes4_missing_1 lanes4_skew_2 lanes4_maxstep3_1 lanes4_regs_1
+# them apart and fails if one of them passes, so the list is kept current. None fails at
+# present.
+LFE_TB_KNOWN_FAIL :=
 
 LFE_TB_JOBS ?= $(shell nproc)
 LFE_TB_CI_DIR := $(LFE_TB_BUILD)/ci
 LFE_TB_CI_RUNS := $(LFE_TB_TESTS) $(LFE_TB_TESTS_SMALL)
 LFE_TB_CI_LONG := $(filter long_single_7 long_dual_8 smoke_single_1 smoke_dual_2 collide_1 fade_1 \
-  sop_dual_1 frozen_1 modes_1,$(LFE_TB_CI_RUNS))
+  sop_dual_1 frozen_1 modes_1 settings_1,$(LFE_TB_CI_RUNS))
 LFE_TB_CI_SHORT := $(filter-out $(LFE_TB_CI_LONG),$(LFE_TB_CI_RUNS))
 
 .PHONY: lfe-sim lfe-test-top

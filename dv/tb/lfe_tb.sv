@@ -479,8 +479,13 @@ module lfe_tb;
       "frozen": test_frozen();
       "modes": test_modes();
       "commits": test_commits();
+      "settings": test_settings();
       "reset": test_reset();
       "regs": test_regs();
+      "target_acquire": target_acquire();
+      "target_jitter": target_jitter();
+      "target_sop": target_sop();
+      "target_mer": target_mer();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -492,5 +497,6 @@ module lfe_tb;
   `include "lfe_tb_tests.svh"
   `include "lfe_tb_tests_events.svh"
   `include "lfe_tb_tests_modes.svh"
+  `include "lfe_tb_tests_targets.svh"
 
 endmodule

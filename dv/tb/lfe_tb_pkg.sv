@@ -159,6 +159,26 @@ package lfe_tb_pkg;
       input chandle channel, input longint start, input real depth_db, input longint ramp,
       input longint length);
 
+  // target figures
+  import "DPI-C" function chandle lfe_targets_new(input chandle channel, input int lanes);
+  import "DPI-C" function void lfe_targets_attach(input chandle handle, input chandle channel);
+  import "DPI-C" function void lfe_targets_clear(input chandle handle);
+  import "DPI-C" function real lfe_targets_uniform(input int seed, input int index);
+  import "DPI-C" function real lfe_targets_sigma(input chandle channel);
+  import "DPI-C" function void lfe_targets_sop_turn(
+      input chandle channel, input real rate_rad_s, input real s1, input real s2, input real s3);
+  import "DPI-C" function void lfe_targets_ideal(input chandle handle, input int on);
+  import "DPI-C" function void lfe_targets_input(
+      input chandle handle, input longint clock, input int measure);
+  import "DPI-C" function void lfe_targets_phi(
+      input chandle handle, input longint clock, input real phi_steps);
+  import "DPI-C" function void lfe_targets_output(
+      input chandle handle, input int output_index, input longint clock,
+      input bit [OUT_W-1:0] tdata);
+  import "DPI-C" function void lfe_targets_taps(
+      input chandle handle, input bit [4*LFE_CTAP_W-1:0] taps);
+  import "DPI-C" function real lfe_targets_figure(input chandle handle, input string name);
+
   // testbench state shared by the drivers, the checkers and the tests
   longint cycle;
   bit in_reset = 1'b1;

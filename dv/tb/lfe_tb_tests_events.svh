@@ -28,10 +28,24 @@
     while (lfe_tb_stream_clocks(stream) < start + length + 64) tick();
   endtask
 
-  // Fade in T_TRACK and in T_ACQ, recovering on the held rate, and past the limit
+  // cycles in which seq_stale is set, while a test counts them
+  bit count_stale;
+  longint stale_cycles;
+
+  always @(posedge clk) begin
+    #(SAMPLE_DELAY);
+    if (count_stale && dut.u_timing.seq_stale === 1'b1) stale_cycles++;
+  end
+
+  // Fade in T_TRACK and in T_ACQ, recovering on the held rate, and a lasting drop past
+  // the limit
+
+  // The noise does not fade, so at 10 dB a drop of the signal by 10 dB lowers the total
+  // power by about 6 dB, clear of the 4 dB fade depth, and leaves 0 dB to acquire at.
+  localparam real DROP_DB = 10.0;
 
   task automatic test_fade();
-    longint settled, opened, start, length = 3000;
+    longint settled, opened, start, held_blocks, length = 3000;
     int hold_limit = 600;
     bit [31:0] status;
     real held_rms, coast, moved;
@@ -106,28 +120,52 @@
     expect_counter(LFE_REG_CNT_FADE, 1, "CNT_FADE after a fade in T_ACQ");
     wait_state(LFE_ST_T_TRACK, ACQUIRE_LIMIT, "tracking after the fade in T_ACQ");
 
-    // past the holdover limit the return is an entry to T_ACQ
+    // A lasting drop past the holdover limit: the HOLD + 1-th step in HOLDOVER goes to
+    // IDLE with HOLD_LIMIT and a gate clear, LEVEL follows at the next step, and the block
+    // acquires again at the lower level. The drop never ends, so FADE_END must stay clear.
     write(LFE_REG_HOLD_CFG, hold_limit);
     commit();
     tick(64);
     clear_events();
     start = lfe_tb_stream_clocks(stream) + 50;
-    add_fade(start, 15.0, 3 * hold_limit);
-    wait_state(LFE_ST_HOLDOVER, 300, "long fade");
-    tick(hold_limit + 40);
-    read_status(status);
-    check(status[LFE_STATUS_STALE] && status_state(status) == int'(LFE_ST_HOLDOVER),
-          $sformatf("STATUS 0x%08h after the holdover limit", status));
-    wait_state(LFE_ST_T_ACQ, 3 * hold_limit + 400, "return from the long fade");
-    expect_interrupts(32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_FADE_END |
-                      32'h1 << LFE_INT_HOLD_LIMIT, FADE_INTS, "fade past the limit");
+    add_fade(start, DROP_DB, 64'h0000_7FFF_FFFF_FFFF);
+    wait_state(LFE_ST_HOLDOVER, 300, "lasting drop");
+    stale_cycles = 0;
+    count_stale = 1'b1;
+    wait_state(LFE_ST_IDLE, hold_limit + 8, "restart after the holdover limit");
+    held_blocks = cycle - state_entered[LFE_ST_HOLDOVER];
+    check(held_blocks == hold_limit + 1,
+          $sformatf("IDLE %0d steps after HOLDOVER was entered, HOLD %0d", held_blocks, hold_limit));
+    check(dut.u_timing.seq_hold_limit === 1'b1 && dut.u_timing.seq_gate_clear === 1'b1,
+          "no hold limit or gate clear pulse with the entry to IDLE");
+    check(dut.u_cma.cma_gate_open === 1'b1, "gate closed before the restart");
+    tick();
+    expect_state(LFE_ST_LEVEL, "step after the restart");
+    check(dut.u_cma.cma_gate_open === 1'b0, "gate open after the restart");
     tick(8);
-    check(dut.u_cma.cma_gate_open === 1'b0, "gate open after the entry to T_ACQ");
-    wait_state(LFE_ST_T_TRACK, ACQUIRE_LIMIT, "tracking after the long fade");
+    check(dut.u_level.lvl_fade === 1'b0, "fade flag kept through the restart");
     read_status(status);
-    check(!status[LFE_STATUS_STALE], "STATUS.STALE set in T_TRACK");
-    figures = $sformatf("fade of %0d clocks held with %.2f steps rms at %.0f ppm, fade in T_ACQ, fade past a %0d-block limit",
-                        length, held_rms, ppm, hold_limit);
+    check(!status[LFE_STATUS_GATE_OPEN] && status_state(status) == int'(LFE_ST_LEVEL),
+          $sformatf("STATUS 0x%08h after the restart", status));
+    expect_interrupts(32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_HOLD_LIMIT, FADE_INTS,
+                      "lasting drop past the limit");
+
+    acquire(settled, opened, "acquisition at the lower level", 1'b0);
+    wait_state(LFE_ST_T_TRACK, 8192, "tracking at the lower level");
+    tick(256);
+    count_stale = 1'b0;
+    check(stale_cycles == 0, $sformatf("seq_stale set in %0d cycles of the drop", stale_cycles));
+    read_status(status);
+    check(!status[LFE_STATUS_STALE] && status_state(status) == int'(LFE_ST_T_TRACK),
+          $sformatf("STATUS 0x%08h at the lower level", status));
+    check(dut.u_level.lvl_fade === 1'b0, "fade seen again at the lower level");
+    expect_counter(LFE_REG_CNT_FADE, 1, "CNT_FADE after the lasting drop");
+    // At 0 dB the lock flag can rise and fall while T_ACQ pulls in, so LOCK_LOST is not
+    // looked at here.
+    expect_interrupts(32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_HOLD_LIMIT,
+                      FADE_INTS & ~(32'h1 << LFE_INT_LOCK_LOST), "lasting drop, acquired again");
+    figures = $sformatf("fade of %0d clocks held with %.2f steps rms at %.0f ppm, fade in T_ACQ, lasting %.0f dB drop restarted after %0d blocks of holdover, gate open again %0d blocks after settling",
+                        length, held_rms, ppm, DROP_DB, held_blocks, opened - settled);
   endtask
 
   // Timing lock loss and REACQUIRE

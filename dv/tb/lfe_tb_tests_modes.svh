@@ -295,3 +295,133 @@
     check_bits(1000 * LANES, "commits", trib_x, trib_y);
     figures = $sformatf("%0d commits in traffic without a gap", commits);
   endtask
+
+  // Adaptation settings and modes changed under traffic in DUAL. The model compare checks
+  // every clock of it, and the counts below make sure each change reached its effect.
+
+  longint singular_pulses;
+  longint flag_rises;
+  longint flag_falls;
+  longint rail_taps;
+  logic last_flag;
+
+  always @(posedge clk) begin
+    #(SAMPLE_DELAY);
+    if (dut.u_cma.cma_singular === 1'b1) singular_pulses++;
+    if (last_flag === 1'b0 && dut.u_cma.cma_converged === 1'b1) flag_rises++;
+    if (last_flag === 1'b1 && dut.u_cma.cma_converged === 1'b0) flag_falls++;
+    last_flag = dut.u_cma.cma_converged;
+    rail_taps += taps_at_bound();
+  end
+
+  function automatic int taps_at_bound();
+    logic [4*LFE_CTAP_W-1:0] taps = dut.u_cma.cma_taps;
+    int count = 0;
+    for (int k = 0; k < 8; k++) count += int'(taps[12*k+:12] == 12'h7FF || taps[12*k+:12] == 12'h801);
+    return count;
+  endfunction
+
+  task automatic commit_setting(input bit [11:0] address, input bit [31:0] value);
+    write(address, value);
+    commit();
+  endtask
+
+  function automatic bit [31:0] cma_setting(int mu_acq, int mu_trk, int mu_sep, int sep_sh,
+                                            int conv_sh);
+    return 32'(mu_acq | mu_trk << 4 | mu_sep << 8 | sep_sh << 12 | conv_sh << 16);
+  endfunction
+
+  task automatic test_settings();
+    longint settled, opened, earlier;
+    bit [31:0] value;
+
+    check(!nomodel, "the settings test checks through the model compare, which is off");
+    watchdog = 150000;
+    start_block(int'(LFE_MODE_DUAL));
+    open_stream(1'b1);
+    acquire(settled, opened);
+    wait_state(LFE_ST_T_TRACK, 8192, "tracking");
+    tick(512);
+    clear_events();
+
+    // Monitor: with FRAC 0 it never fires. Then firmware copies the X row into the Y row,
+    // and with FRAC 255 and COUNT 0 the first counted block in DUAL fires.
+    earlier = singular_pulses;
+    commit_setting(LFE_REG_SING_CFG, 32'h0001_0000);
+    tick(200);
+    check(singular_pulses == earlier, "re-initialization with FRAC 0");
+    write(LFE_REG_SING_CFG, 32'h0000_00FF);
+    write(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_FROZEN)));
+    read(LFE_REG_TAP_A, value);
+    write(LFE_REG_TAP_C, value);
+    read(LFE_REG_TAP_B, value);
+    write(LFE_REG_TAP_D, value);
+    commit();
+    commit_setting(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_DUAL)));
+    tick(200);
+    check(singular_pulses > earlier,
+          $sformatf("%0d re-initializations of equal rows with FRAC 255 and COUNT 0",
+                    singular_pulses - earlier));
+    commit_setting(LFE_REG_SING_CFG, LFE_RST_SING_CFG);
+    wait_gate(ACQUIRE_LIMIT, "gate after the re-initialization");
+    tick(512);
+
+    // separation weight, reference and convergence averages changed in flight
+    commit_setting(LFE_REG_CMA_CFG, cma_setting(7, 10, 3, 2, 4));
+    tick(300);
+
+    // The flag falls with DISP_ON and DISP_OFF at 0. With CONV_SH 15 the hold-off needs
+    // 2^15 updates, so it must not rise again, and with CONV_SH 4 it must.
+    earlier = flag_falls;
+    commit_setting(LFE_REG_CONV_CFG, LFE_RST_CONV_CFG & 32'hFFFF_0000);
+    tick(64);
+    check(flag_falls > earlier && dut.u_cma.cma_converged === 1'b0,
+          "convergence flag kept with DISP_ON and DISP_OFF 0");
+    write(LFE_REG_CMA_CFG, cma_setting(7, 10, 0, 5, 15));
+    commit_setting(LFE_REG_CONV_CFG, LFE_RST_CONV_CFG);
+    earlier = flag_rises;
+    tick(600);
+    check(flag_rises == earlier, "convergence flag rose with CONV_SH 15 before 2^15 updates");
+    commit_setting(LFE_REG_CMA_CFG, cma_setting(7, 10, 0, 5, 4));
+    tick(600);
+    check(flag_rises > earlier, "convergence flag did not rise again with CONV_SH 4");
+
+    // a fade in DUAL
+    add_fade(lfe_tb_stream_clocks(stream) + 20, 15.0, 300);
+    wait_state(LFE_ST_HOLDOVER, 300, "fade in DUAL");
+    wait_state(LFE_ST_T_TRACK, 1200, "return from the fade in DUAL");
+    tick(200);
+
+    // SINGLE and back, then the reserved mode with taps of -2048, and SINGLE from it with
+    // a unit tap written in the reserved mode
+    commit_setting(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_SINGLE)));
+    tick(200);
+    commit_setting(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_DUAL)));
+    tick(200);
+    write(LFE_REG_MODE_CFG, put(mode_cfg(int'(LFE_MODE_DUAL)), LFE_MODE_LSB, 2, 3));
+    write(LFE_REG_TAP_A, 32'h0000_0800);
+    write(LFE_REG_TAP_B, 32'h0800_0000);
+    commit();
+    tick(16);
+    check(dut.u_cma.cma_mode === LFE_MODE_FROZEN, "reserved mode 3 not shown as FROZEN");
+    check(dut.u_cma.cma_taps[11:0] === 12'h801 && dut.u_cma.cma_taps[47:36] === 12'h801,
+          "a tap component of -2048 not loaded as -2047");
+    write(LFE_REG_TAP_A, 32'h0000_0200);
+    write(LFE_REG_TAP_B, 32'h0000_0000);
+    commit();
+    commit_setting(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_SINGLE)));
+    tick(200);
+
+    // steps of 2^-1 in DUAL drive the accumulators to their bounds
+    check(taps_at_bound() == 0, "a tap at its bound before the large steps");
+    earlier = rail_taps;
+    write(LFE_REG_CMA_CFG, cma_setting(0, 0, 0, 5, 8));
+    commit_setting(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_DUAL)));
+    tick(200);
+    check(rail_taps > earlier, "no tap at its bound with MU 0");
+    commit_setting(LFE_REG_CMA_CFG, LFE_RST_CMA_CFG);
+    tick(64);
+    read(LFE_REG_CNT_SINGULAR, value);
+    figures = $sformatf("%0d re-initializations counted, flag rose %0d and fell %0d times, %0d tap components at a bound",
+                        value, flag_rises, flag_falls, rail_taps);
+  endtask
