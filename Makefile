@@ -22,6 +22,7 @@ include tools/tools.mk
 -include dv/model/lfe_double.mk
 -include dv/model/lfe_model.mk
 -include dv/tb/lfe_tb.mk
+-include dv/tb/lfe_targets.mk
 -include dv/tb/chain/chain.mk
 -include dv/tb/tb.mk
 -include dv/tb/unit/unit.mk
@@ -42,6 +43,7 @@ help:
 	@echo "make model-check       double-precision loop model self-check"
 	@echo "make lfe-sim TEST=name [SEED=n LANES=32|8|4 ...]   one looper-FE test, see doc/verification.rst"
 	@echo "make lfe-test-top      the looper-FE CI runs"
+	@echo "make lfe-targets       looper-FE Targets 2 to 5 at 32 lanes (lfe-acquire-sweep, lfe-jitter, lfe-sop-turn, lfe-mer)"
 	@echo "make chain-test        looper-FE into looper-CR, the short CI chain at 8 lanes"
 	@echo "make chain-target6     looper-FE into looper-CR, the full runs of Target 6 at 32 lanes"
 

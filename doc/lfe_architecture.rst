@@ -186,6 +186,9 @@ lvl_pow_on_s5             5      sum of squares of the on-time samples of all fo
 lvl_pow_mid_s5            5      the same over the mid samples
 tim_code                  7      the phase code at the port; a beat moves it at edge 7
 tim_nu                    any    the frequency integrator, steps per block, LSB 2^-28
+tim_phi                   7      the phase demand inside the loop filter (``u_loop``), code
+                                 steps modulo 128 with 28 fraction bits; not a port of the
+                                 unit, but the testbench reads it for the jitter target
 tim_locked, tim_gear_trk  any    timing lock and the tracking gear
 seq_state                 any    sequencer state (LFE_ST_*)
 seq_hold                  any    HOLDOVER: DC, level reference, integrator, lock detector
