@@ -1,7 +1,7 @@
-// Polarization butterfly. Every lane multiplies its on-time X and Y samples by the live
-// tap matrix (products at edge 3), adds the pairs with the rounding half (edge 4) and
-// saturates to 8-bit I and Q (edge 5). The unit counts the saturated parts of each output
-// and carries the slot flags alongside.
+// Polarization butterfly. The on-time X and Y samples of every lane and the live tap matrix
+// are registered at edge 3, each output part is one sum of four products and the rounding
+// half at edge 4, and the parts saturate to 8-bit I and Q at edge 5. The unit counts the
+// saturated parts of each output and carries the slot flags alongside.
 
 module lfe_pol #(
     parameter LANES = 32
@@ -35,13 +35,20 @@ module lfe_pol #(
   localparam integer CLIP_W = $clog2(SAMPLES) + 1;
   localparam integer LANE_OUT_W = 2 * LFE_SMP_W;
 
-  wire [ 2*LANES-1:0] sat_x_s4;
-  wire [ 2*LANES-1:0] sat_y_s4;
+  wire [2*LANES-1:0] sat_x_s4;
+  wire [2*LANES-1:0] sat_y_s4;
 
   // Only the on-time samples enter the butterfly.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [64*LANES-1:0] samples = ing_smp_s2;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // taps of the block, registered once for every lane
+  reg [95:0] taps_s3;
+
+  always @(posedge clk) begin
+    taps_s3 <= cma_taps;
+  end
 
   genvar k;
   generate
@@ -56,7 +63,7 @@ module lfe_pol #(
       lfe_pol_lane u_lane (
           .clk     (clk),
           .smp_s2  (on_time),
-          .taps    (cma_taps),
+          .taps_s3 (taps_s3),
           .zx_s5   (pol_zx_s5[LANE_OUT_W*k+:LANE_OUT_W]),
           .zy_s5   (pol_zy_s5[LANE_OUT_W*k+:LANE_OUT_W]),
           .sat_x_s4(sat_x_s4[2*k+:2]),

@@ -3,7 +3,7 @@
 module lfe_pol_lane (
     clk,
     smp_s2,
-    taps,
+    taps_s3,
     zx_s5,
     zy_s5,
     sat_x_s4,
@@ -17,7 +17,7 @@ module lfe_pol_lane (
 
   input clk;
   input [LFE_CONV*LFE_SMP_W-1:0] smp_s2;
-  input [4*LFE_CTAP_W-1:0] taps;
+  input [4*LFE_CTAP_W-1:0] taps_s3;
   output reg [2*LFE_SMP_W-1:0] zx_s5;
   output reg [2*LFE_SMP_W-1:0] zy_s5;
   output [1:0] sat_x_s4;
@@ -56,53 +56,47 @@ module lfe_pol_lane (
     end
   endfunction
 
-  // on-time samples
-  wire signed [LFE_SMP_W-1:0] x_re = smp_s2[LFE_SMP_W*LFE_CONV_XI+:LFE_SMP_W];
-  wire signed [LFE_SMP_W-1:0] x_im = smp_s2[LFE_SMP_W*LFE_CONV_XQ+:LFE_SMP_W];
-  wire signed [LFE_SMP_W-1:0] y_re = smp_s2[LFE_SMP_W*LFE_CONV_YI+:LFE_SMP_W];
-  wire signed [LFE_SMP_W-1:0] y_im = smp_s2[LFE_SMP_W*LFE_CONV_YQ+:LFE_SMP_W];
+  // edge 3: on-time samples, the taps come registered from lfe_pol
+  reg [LFE_CONV*LFE_SMP_W-1:0] smp_s3;
+
+  always @(posedge clk) begin
+    smp_s3 <= smp_s2;
+  end
+
+  wire signed [LFE_SMP_W-1:0] x_re = smp_s3[LFE_SMP_W*LFE_CONV_XI+:LFE_SMP_W];
+  wire signed [LFE_SMP_W-1:0] x_im = smp_s3[LFE_SMP_W*LFE_CONV_XQ+:LFE_SMP_W];
+  wire signed [LFE_SMP_W-1:0] y_re = smp_s3[LFE_SMP_W*LFE_CONV_YI+:LFE_SMP_W];
+  wire signed [LFE_SMP_W-1:0] y_im = smp_s3[LFE_SMP_W*LFE_CONV_YQ+:LFE_SMP_W];
 
   // taps, {Q, I} each
-  wire signed [LFE_TAP_W-1:0] a_re = taps[0*LFE_CTAP_W+:LFE_TAP_W];
-  wire signed [LFE_TAP_W-1:0] a_im = taps[0*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
-  wire signed [LFE_TAP_W-1:0] b_re = taps[1*LFE_CTAP_W+:LFE_TAP_W];
-  wire signed [LFE_TAP_W-1:0] b_im = taps[1*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
-  wire signed [LFE_TAP_W-1:0] c_re = taps[2*LFE_CTAP_W+:LFE_TAP_W];
-  wire signed [LFE_TAP_W-1:0] c_im = taps[2*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
-  wire signed [LFE_TAP_W-1:0] d_re = taps[3*LFE_CTAP_W+:LFE_TAP_W];
-  wire signed [LFE_TAP_W-1:0] d_im = taps[3*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] a_re = taps_s3[0*LFE_CTAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] a_im = taps_s3[0*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] b_re = taps_s3[1*LFE_CTAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] b_im = taps_s3[1*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] c_re = taps_s3[2*LFE_CTAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] c_im = taps_s3[2*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] d_re = taps_s3[3*LFE_CTAP_W+:LFE_TAP_W];
+  wire signed [LFE_TAP_W-1:0] d_im = taps_s3[3*LFE_CTAP_W+LFE_TAP_W+:LFE_TAP_W];
 
-  // edge 3: complex products
+  // edge 4: complex products and their rounded sums
   // Only -128 * -2048 reaches 2^18. A real part subtracts two products and stays inside
   // RE_W bits, but an imaginary part reaches 2^19 when both of its products do, so it
   // takes one bit more.
-  reg signed [RE_W-1:0] ax_re_s3;
-  reg signed [IM_W-1:0] ax_im_s3;
-  reg signed [RE_W-1:0] by_re_s3;
-  reg signed [IM_W-1:0] by_im_s3;
-  reg signed [RE_W-1:0] cx_re_s3;
-  reg signed [IM_W-1:0] cx_im_s3;
-  reg signed [RE_W-1:0] dy_re_s3;
-  reg signed [IM_W-1:0] dy_im_s3;
+  wire signed [RE_W-1:0] ax_re = a_re * x_re - a_im * x_im;
+  wire signed [IM_W-1:0] ax_im = a_re * x_im + a_im * x_re;
+  wire signed [RE_W-1:0] by_re = b_re * y_re - b_im * y_im;
+  wire signed [IM_W-1:0] by_im = b_re * y_im + b_im * y_re;
+  wire signed [RE_W-1:0] cx_re = c_re * x_re - c_im * x_im;
+  wire signed [IM_W-1:0] cx_im = c_re * x_im + c_im * x_re;
+  wire signed [RE_W-1:0] dy_re = d_re * y_re - d_im * y_im;
+  wire signed [IM_W-1:0] dy_im = d_re * y_im + d_im * y_re;
 
-  always @(posedge clk) begin
-    ax_re_s3 <= a_re * x_re - a_im * x_im;
-    ax_im_s3 <= a_re * x_im + a_im * x_re;
-    by_re_s3 <= b_re * y_re - b_im * y_im;
-    by_im_s3 <= b_re * y_im + b_im * y_re;
-    cx_re_s3 <= c_re * x_re - c_im * x_im;
-    cx_im_s3 <= c_re * x_im + c_im * x_re;
-    dy_re_s3 <= d_re * y_re - d_im * y_im;
-    dy_im_s3 <= d_re * y_im + d_im * y_re;
-  end
-
-  // edge 4: sums, rounded half up to whole codes
   // The fraction bits only carry the rounding half into the kept bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [RE_SUM_W-1:0] sx_re = ax_re_s3 + by_re_s3 + RE_HALF;
-  wire signed [IM_SUM_W-1:0] sx_im = ax_im_s3 + by_im_s3 + IM_HALF;
-  wire signed [RE_SUM_W-1:0] sy_re = cx_re_s3 + dy_re_s3 + RE_HALF;
-  wire signed [IM_SUM_W-1:0] sy_im = cx_im_s3 + dy_im_s3 + IM_HALF;
+  wire signed [RE_SUM_W-1:0] sx_re = ax_re + by_re + RE_HALF;
+  wire signed [IM_SUM_W-1:0] sx_im = ax_im + by_im + IM_HALF;
+  wire signed [RE_SUM_W-1:0] sy_re = cx_re + dy_re + RE_HALF;
+  wire signed [IM_SUM_W-1:0] sy_im = cx_im + dy_im + IM_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [RE_ROUND_W-1:0] sx_re_s4;
