@@ -46,9 +46,13 @@ module lfe_cma_row #(
   localparam integer PROD_W = PROD_FULL_W - PROD_TRUNC;
   localparam integer PAIR_P_W = POW_W - TRUNC;
   localparam integer PART_W = POW_W - 1 - TRUNC;
-  localparam integer CROSS_FULL_W = SMP_W + REF_W + 1;
+  // The weighted inputs u stay within +-2044, because |q| <= 511, |v'| <= 512 and the
+  // shift is at least 8. So |z conj(u)| <= 2 * 128 * 2044 = 523,264 < 2^19, the cross
+  // product fits 20 bits and C 14 bits, one less than its operand widths give.
+  localparam integer CROSS_FULL_W = SMP_W + REF_W;
   localparam integer CROSS_W = CROSS_FULL_W - PROD_TRUNC;
   localparam integer SEP_W = PAIR_P_W + CROSS_W;
+  // A pair sum is at most 2 * 10,112 * 2048 + 4 * 2048 * 8176 = 108,396,544 < 2^27.
   localparam integer PAIR_W = SEP_W + 1;
   localparam integer SQ_W = 2 * DISP_ERR_W;
   localparam integer PAIR_SQ_W = 2 * PAIR_P_W;

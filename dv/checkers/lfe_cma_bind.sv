@@ -22,5 +22,9 @@ bind lfe_cma lfe_cma_checker u_cma_checker (
     .cma_singular      (cma_singular),
     .stats_clear       (stats_clear),
     .stats_update      (stats_update),
-    .conv_sh_active    (conv_sh_active)
+    .conv_sh_active    (conv_sh_active),
+    .q_x               (q_x),
+    .q_y               (q_y),
+    .ref_row_x_s5      (ref_row_x_s5),
+    .ref_row_y_s5      (ref_row_y_s5)
 );

@@ -1,28 +1,32 @@
 // Assertions on the live taps, the mode rules, the singularity pulse, the flag and the gate
 
 module lfe_cma_checker (
-    input        clk,
-    input        rst_n,
-    input        ing_commit_s2,
-    input [ 1:0] mode_next,
-    input        gate_pol,
-    input [ 2:0] seq_state,
-    input        seq_hold,
-    input        seq_tap_init,
-    input        seq_gate_clear,
-    input        tim_locked,
-    input [11:0] lvl_tap0,
-    input        lvl_y_gt_x,
-    input [95:0] csr_taps,
-    input [95:0] cma_taps,
-    input [ 1:0] cma_mode,
-    input        cma_converged,
-    input        cma_converged_rise,
-    input        cma_gate_open,
-    input        cma_singular,
-    input        stats_clear,
-    input        stats_update,
-    input [ 3:0] conv_sh_active
+    input         clk,
+    input         rst_n,
+    input         ing_commit_s2,
+    input [  1:0] mode_next,
+    input         gate_pol,
+    input [  2:0] seq_state,
+    input         seq_hold,
+    input         seq_tap_init,
+    input         seq_gate_clear,
+    input         tim_locked,
+    input [ 11:0] lvl_tap0,
+    input         lvl_y_gt_x,
+    input [ 95:0] csr_taps,
+    input [ 95:0] cma_taps,
+    input [  1:0] cma_mode,
+    input         cma_converged,
+    input         cma_converged_rise,
+    input         cma_gate_open,
+    input         cma_singular,
+    input         stats_clear,
+    input         stats_update,
+    input [  3:0] conv_sh_active,
+    input [ 19:0] q_x,
+    input [ 19:0] q_y,
+    input [383:0] ref_row_x_s5,
+    input [383:0] ref_row_y_s5
 );
 
   localparam logic [1:0] SINGLE = 2'd0;
@@ -52,9 +56,10 @@ module lfe_cma_checker (
     end
   endfunction
 
-  // starting X row, a and b
-  wire [47:0] identity = {12'd0, 12'd0, 12'd0, lvl_tap0};
-  wire [47:0] swapped = {12'd0, lvl_tap0, 12'd0, 12'd0};
+  // starting X row, a and b, with -2048 taken as -2047
+  wire [11:0] tap0 = lvl_tap0 == 12'h800 ? 12'h801 : lvl_tap0;
+  wire [47:0] identity = {12'd0, 12'd0, 12'd0, tap0};
+  wire [47:0] swapped = {12'd0, tap0, 12'd0, 12'd0};
 
   // average updates since the last clear, for the flag hold-off
   int unsigned updates;
@@ -68,6 +73,19 @@ module lfe_cma_checker (
       updates <= updates + 1;
     end
   end
+
+  // The cross products of the gradient are 14 bits wide, which holds only while the
+  // reference stays within +-511 and the weighted inputs within +-2044.
+  function automatic logic parts_within(input logic [383:0] parts, input int width, input int count,
+                                        input int limit);
+    int value;
+    parts_within = 1'b1;
+    for (int part = 0; part < count; part++) begin
+      value = int'((parts >> (width * part)) & ((384'd1 << width) - 1));
+      if (value >= (1 << (width - 1))) value -= 1 << width;
+      if (value > limit || value < -limit) parts_within = 1'b0;
+    end
+  endfunction
 
   // a clock whose edge may move the taps for a reason other than adaptation
   wire tap_event = ing_commit_s2 || seq_state == ST_IDLE || seq_tap_init;
@@ -127,6 +145,13 @@ module lfe_cma_checker (
   a_converged_hold_off: assert property (@(posedge clk) disable iff (!rst_n)
     armed && $past(armed, 2) && cma_converged_rise |->
       $past(updates, 2) >= (32'd1 << $past(conv_sh_active, 2)));
+
+  // separation reference and weighted inputs
+  a_reference_range: assert property (@(posedge clk) disable iff (!rst_n)
+    parts_within({364'd0, q_y}, 10, 2, 511) && parts_within({364'd0, q_x}, 10, 2, 511));
+
+  a_weighted_range: assert property (@(posedge clk) disable iff (!rst_n)
+    parts_within(ref_row_x_s5, 12, 32, 2044) && parts_within(ref_row_y_s5, 12, 32, 2044));
 
   // output gate
   a_gate_open_cause: assert property (@(posedge clk) disable iff (!rst_n)
