@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point report of the merged coverage data of the top-level runs."""
+"""Line, branch and cover-point report of one block's merged coverage data from its top-level runs."""
 
 import argparse
 import glob
@@ -12,10 +12,9 @@ BRANCH_MIN = 90.0
 
 # arms of if/else, case items and ?: as the simulator's line coverage tags them
 ARM_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
-COVER_SOURCE = "dv/coverage/lcr_cover.sv"
 
-# the test plan's cover points: every bin or property of these names must be present and hit
-REQUIRED = [
+# the test plans' cover points: every bin or property of these names must be present and hit
+LCR_REQUIRED = [
     "cg_sequencer.state.idle", "cg_sequencer.state.agc", "cg_sequencer.state.fll",
     "cg_sequencer.state.pll_acq", "cg_sequencer.state.track", "cg_sequencer.state.holdover",
     "cg_sequencer.transition.idle_agc", "cg_sequencer.transition.agc_fll",
@@ -33,6 +32,40 @@ REQUIRED = [
     "c_clamp_low", "c_fade_start", "c_fade_end", "c_lock_gained", "c_lock_lost",
     "c_slip_positive", "c_slip_negative",
 ]
+
+LFE_REQUIRED = [
+    f"cg_sequencer.state.{state}" for state in ("idle", "level", "t_acq", "t_track", "holdover")
+] + [
+    f"cg_sequencer.transition.{step}" for step in (
+        "idle_level", "level_idle", "level_acq", "acq_track", "acq_hold", "acq_idle",
+        "track_acq", "track_hold", "track_idle", "hold_acq", "hold_track", "hold_idle")
+] + [
+    "cg_mode.mode.single", "cg_mode.mode.dual", "cg_mode.mode.frozen",
+] + [
+    f"cg_mode.change.{change}" for change in (
+        "single_dual", "single_frozen", "dual_single", "dual_frozen", "frozen_single",
+        "frozen_dual")
+] + [
+    f"cg_step.{point}.{value}" for point in ("setting", "at_limit")
+    for value in ("one", "two", "three")
+] + [
+    "c_enable_over_fade", "c_enable_over_lock_loss", "c_reacquire_over_fade",
+    "c_reacquire_over_lock_loss", "c_fade_over_lock_loss", "c_hold_limit", "c_singular_reinit",
+    "c_gate_open",
+] + [
+    f"c_count_{name}" for name in (
+        "missing", "lock_loss", "fade", "singular", "clip_xi", "clip_xq", "clip_yi", "clip_yq",
+        "sat_x", "sat_y")
+]
+
+# Each block counts its own rtl/PREFIX_*.v files and the shared modules its file list
+# names, and reads the cover points of its own cover module only.
+BLOCKS = {
+    "lcr": {"prefix": "lcr_", "filelist": "rtl/lcr.f", "cover": "dv/coverage/lcr_cover.sv",
+            "required": LCR_REQUIRED},
+    "lfe": {"prefix": "lfe_", "filelist": "rtl/lfe.f", "cover": "dv/coverage/lfe_cover.sv",
+            "required": LFE_REQUIRED},
+}
 
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -150,9 +183,13 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--runs", nargs="*", default=[], help="run names, each with NAME.log")
     parser.add_argument("--log-dir", default=".")
-    parser.add_argument("--filelist", default="rtl/lcr.f", help="the RTL file list that was built")
+    parser.add_argument("--block", default="lcr", choices=sorted(BLOCKS))
+    parser.add_argument("--filelist", help="the RTL file list that was built, if not the block's own")
     parser.add_argument("--root", default=".")
     args = parser.parse_args()
+    block = BLOCKS[args.block]
+    filelist_name = args.filelist or block["filelist"]
+    required = block["required"]
 
     passed = failed = 0
 
@@ -172,12 +209,15 @@ def main():
 
     try:
         rules = read_exclusions(args.exclusions, args.root)
-        rtl_files = sorted(os.path.relpath(path, args.root)
-                           for path in glob.glob(os.path.join(args.root, "rtl", "*.v")))
-        if not rtl_files:
-            raise Failure("no rtl/*.v files")
-        with open(os.path.join(args.root, args.filelist), encoding="utf-8") as filelist:
+        own = {os.path.relpath(path, args.root)
+               for path in glob.glob(os.path.join(args.root, "rtl", block["prefix"] + "*.v"))}
+        if not own:
+            raise Failure(f"no rtl/{block['prefix']}*.v files")
+        with open(os.path.join(args.root, filelist_name), encoding="utf-8") as filelist:
             built = {os.path.normpath(word) for word in filelist.read().split() if word.endswith(".v")}
+        shared = {name for name in built
+                  if name.startswith("rtl/") and os.path.isfile(os.path.join(args.root, name))}
+        rtl_files = sorted(own | shared)
         lines = {}
         arms = {}
         covers = {}
@@ -185,7 +225,7 @@ def main():
             name = os.path.normpath(fields.get("f", ""))
             kind = fields.get("t")
             if kind in ("user", "covergroup"):
-                if name != COVER_SOURCE:
+                if name != block["cover"]:
                     continue
                 label = fields.get("h", "") if kind == "covergroup" else fields.get("o", "")
                 covers[label] = covers.get(label, 0) + count
@@ -227,7 +267,8 @@ def main():
         else:
             missed_arms.setdefault(name, []).append(f"{line}:{kind}")
 
-    print("\nLine and branch coverage of rtl/*.v (excluded points in brackets)")
+    print(f"\nLine and branch coverage of rtl/{block['prefix']}*.v and the shared modules of "
+          f"{filelist_name} (excluded points in brackets)")
     print(f"{'file':28s} {'lines':>15s} {'%':>6s} {'branches':>15s} {'%':>6s}")
     totals = [0, 0, 0, 0]
     empty = []
@@ -256,30 +297,30 @@ def main():
             print(f"  {' ' * len(name)}  arms {', '.join(missed_arms.get(name, [])) or '-'}")
 
     print("\nCover points")
-    for label in REQUIRED:
+    for label in required:
         if label not in covers:
             print(f"  missing  {label}")
         else:
             print(f"  {'hit' if covers[label] else 'MISSED':7s}  {label} ({covers[label]})")
-    for label in sorted(set(covers) - set(REQUIRED)):
+    for label in sorted(set(covers) - set(required)):
         print(f"  extra    {label} ({covers[label]})")
 
     print("\nChecks")
     for name in rtl_files:
         if name not in built:
-            check(False, f"{name} is not in {args.filelist}, so it was not simulated")
+            check(False, f"{name} is not in {filelist_name}, so it was not simulated")
     for name in empty:
         if name in built:
             print(f"note {name} holds no statement or branch that is counted")
     for rule in rules:
-        if rule[4] == 0:
+        if rule[4] == 0 and rule[0] in rtl_files:
             span = f"{rule[1].start}-{rule[1].stop - 1}" if rule[1] else "*"
             check(False, f"exclusion of {rule[0]}:{span} matched no point")
     check(line_pct >= LINE_MIN, f"line coverage {line_pct:.1f} % (at least {LINE_MIN:.0f} %)")
     check(branch_pct >= BRANCH_MIN,
           f"branch coverage {branch_pct:.1f} % (at least {BRANCH_MIN:.0f} %)")
-    hit = sum(1 for label in REQUIRED if covers.get(label, 0) > 0)
-    check(hit == len(REQUIRED), f"cover points {hit} of {len(REQUIRED)} hit")
+    hit = sum(1 for label in required if covers.get(label, 0) > 0)
+    check(hit == len(required), f"cover points {hit} of {len(required)} hit")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
