@@ -13,6 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+WORK = ROOT / "build" / "mutants"
 
 UNIT_FILES = {
     "ingress": ["rtl/lcr_ingress.v"],
@@ -27,7 +28,27 @@ UNIT_FILES = {
     "fll": ["rtl/lcr_fll.v", "rtl/lcr_fll_pair.v", "rtl/lcr_fll_group.v", "rtl/lcr_fll_window.v",
             "rtl/lcr_fll_gate.v", "rtl/lcr_fll_cordic.v"],
     "doppler": ["rtl/lcr_doppler.v"],
+    "lfe_ingress": ["rtl/lfe_ingress.v"],
+    "lfe_level": ["rtl/lfe_level.v"],
+    "lfe_timing": ["rtl/lfe_timing.v", "rtl/lfe_timing_ted.v", "rtl/lfe_timing_gain.v",
+                   "rtl/lfe_timing_loop.v", "rtl/lfe_timing_lock.v", "rtl/lfe_timing_seq.v"],
+    "lfe_pol": ["rtl/lfe_pol.v", "rtl/lfe_pol_lane.v"],
+    "lfe_cma": ["rtl/lfe_cma.v", "rtl/lfe_cma_input.v", "rtl/lfe_cma_row.v", "rtl/lfe_cma_ref.v",
+                "rtl/lfe_cma_sep.v", "rtl/lfe_cma_sing.v", "rtl/lfe_cma_conv.v"],
+    "lfe_egress": ["rtl/lfe_egress.v"],
+    "lfe_csr": ["rtl/lfe_csr.v", "rtl/lfe_csr_shadow.v"],
 }
+
+# Each block has its own file list, top and testbench. A looper-FE row names the CI runs
+# of dv/tb/lfe_tb.mk, which share some names with looper-CR's, so the unit decides.
+BLOCKS = {
+    "lcr": {"filelist": "lcr.f", "top": "lcr_top", "tb_list": "lcr_tb.f"},
+    "lfe": {"filelist": "lfe.f", "top": "lfe_top", "tb_list": "lfe_tb.f"},
+}
+
+
+def block_of(row):
+    return "lfe" if row["unit"].startswith("lfe_") else "lcr"
 
 # The fixed operator list, tried in this order; the first that applies to a line is used.
 OPERATORS = [
@@ -122,7 +143,12 @@ def draw(args):
         control = [item for item in pool if item[3] == "control"]
         data = [item for item in pool if item[3] == "data"]
         half = args.per_unit // 2
-        picked = shuf(control, args.per_unit - half) + shuf(data, half)
+        if args.kind == "control":
+            picked = shuf(control, args.per_unit)
+        elif args.kind == "data":
+            picked = shuf(data, args.per_unit)
+        else:
+            picked = shuf(control, args.per_unit - half) + shuf(data, half)
         for name, number, text, kind in picked:
             rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": name,
                          "line": str(number), "old": text.strip(),
@@ -133,10 +159,7 @@ def draw(args):
     return 0
 
 
-def apply_copy(row, folder):
-    if folder.exists():
-        shutil.rmtree(folder)
-    shutil.copytree(ROOT / "rtl", folder / "rtl")
+def apply_fault(row, folder):
     path = folder / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
@@ -149,47 +172,81 @@ def apply_copy(row, folder):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    filelist = (ROOT / "rtl" / "lcr.f").read_text().replace("rtl/", f"{folder}/rtl/")
+    return "ok"
+
+
+def apply_copy(row, folder, block_name=None):
+    """Copy rtl/ with the row's fault, or as it is when no row is given, and lint the copy."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    if row is not None:
+        state = apply_fault(row, folder)
+        if state != "ok":
+            return state
+    block = BLOCKS[block_name or block_of(row)]
+    filelist = (ROOT / "rtl" / block["filelist"]).read_text().replace("rtl/", f"{folder}/rtl/")
     filelist = filelist.replace(f"+incdir+{folder}/rtl/include", "+incdir+rtl/include")
-    (folder / "lcr.f").write_text(filelist)
-    tb_list = (ROOT / "dv" / "tb" / "lcr_tb.f").read_text().replace("rtl/lcr.f", f"{folder}/lcr.f")
-    (folder / "lcr_tb.f").write_text(tb_list)
+    (folder / block["filelist"]).write_text(filelist)
+    tb_list = (ROOT / "dv" / "tb" / block["tb_list"]).read_text()
+    tb_list = tb_list.replace(f"rtl/{block['filelist']}", f"{folder}/{block['filelist']}")
+    (folder / block["tb_list"]).write_text(tb_list)
     try:
         builds = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Irtl/include", "-f",
-                                 str(folder / "lcr.f"), "--top-module", "lcr_top"],
+                                 str(folder / block["filelist"]), "--top-module", block["top"]],
                                 cwd=ROOT, capture_output=True, text=True, timeout=120)
     except subprocess.TimeoutExpired:
         return "no build"
     return "ok" if builds.returncode == 0 else "no build"
 
 
-def run_one(row, timeout):
-    folder = ROOT / "build" / "mutants" / row["id"]
+def run_one(row, product, timeout):
+    """Apply the row and run its tests in order until one fails. A test that does not pass
+    on the product is skipped, because it would fail with or without the fault."""
+    folder = WORK / row["id"]
     state = apply_copy(row, folder)
     if state != "ok":
         return row["id"], state, ""
-    runs = row["test"].split()
-    for run in runs:
+    ran = []
+    for run in row["test"].split():
         if run == "eqy":
-            state = run_eqy(row, folder, timeout)
-            return row["id"], state, run
-        if run.startswith("formal_"):
-            state = run_formal(run[len("formal_"):], folder, timeout)
-            if state != "survived":
-                return row["id"], state, run
+            return row["id"], run_eqy(row, folder, timeout), run
+        if product[(block_of(row), run)].result()[1] != "pass":
             continue
-        command = test_command(run, folder)
-        try:
-            result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                    timeout=timeout)
-        except subprocess.TimeoutExpired:
-            return row["id"], "time-out", run
-        if result.returncode != 0:
+        result = run_test(run, folder, block_of(row), timeout)
+        if result == "fail":
             return row["id"], "killed", run
-    return row["id"], "survived", ""
+        if result != "pass":
+            return row["id"], result, run
+        ran.append(run)
+    return row["id"], ("survived" if ran else "no test"), " ".join(ran)
 
 
-def test_command(run, folder):
+def run_test(run, folder, block, timeout):
+    """One test or proof on the copy in folder: pass, fail, time-out or undecided."""
+    if run.startswith("formal_"):
+        return run_formal(run[len("formal_"):], folder, timeout)
+    try:
+        result = subprocess.run(test_command(run, folder, block), cwd=ROOT, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    return "pass" if result.returncode == 0 else "fail"
+
+
+def check_product(block, run, timeout):
+    """A test that fails on the product catches nothing, so every named test runs on it too."""
+    folder = WORK / f"product_{block}_{run}"
+    if apply_copy(None, folder, block) != "ok":
+        return (block, run), "no build"
+    return (block, run), run_test(run, folder, block, timeout)
+
+
+def test_command(run, folder, block="lcr"):
+    if block == "lfe":
+        return ["make", "-s", "--no-print-directory", "lfe-sim", *run_settings(run, block),
+                f"LFE_TB_FILELIST={folder}/lfe_tb.f", f"LFE_TB_BUILD={folder}/lfe_tb",
+                f"LFE_TB_NAME={run}"]
     if run == "pll_unit":
         text = (ROOT / "dv" / "tb" / "unit" / "lcr_pll_tb.f").read_text()
         (folder / "lcr_pll_tb.f").write_text(text.replace("rtl/lcr.f", f"{folder}/lcr.f"))
@@ -201,10 +258,20 @@ def test_command(run, folder):
         (folder / "lcr_fll_tb.f").write_text(text)
         return ["make", "-s", "--no-print-directory", "test-fll-unit",
                 f"FLL_UNIT_FILELIST={folder}/lcr_fll_tb.f", f"FLL_UNIT_BUILD={folder}/fll_unit"]
-    settings = subprocess.run(["make", "-s", "--no-print-directory", f"print-run-{run}"],
-                              cwd=ROOT, capture_output=True, text=True).stdout.split()
-    return ["make", "-s", "--no-print-directory", "sim", *settings,
+    return ["make", "-s", "--no-print-directory", "sim", *run_settings(run, block),
             f"TB_FILELIST={folder}/lcr_tb.f", f"TB_BUILD={folder}/tb"]
+
+
+def run_settings(run, block):
+    """The make variables of one CI run; a run name the block does not know is an error."""
+    table = "LFE_TB_RUN_" if block == "lfe" else "TB_RUN_"
+    result = subprocess.run(["make", "-s", "--no-print-directory",
+                             f"--eval=print-mutant-run: ; @echo $({table}{run})",
+                             "print-mutant-run"], cwd=ROOT, capture_output=True, text=True)
+    settings = result.stdout.split()
+    if result.returncode != 0 or not settings:
+        raise SystemExit(f"{block} has no CI run named {run}")
+    return settings
 
 
 # modules that a mutated module reads, for the equivalence proof
@@ -212,7 +279,6 @@ EQY_DEPENDS = {
     "lcr_rotator": ["rtl/lcr_sincos_rom.v"],
     "lcr_lockdet": ["rtl/lcr_commit_reg.v", "rtl/lcr_lock_compare.v"],
 }
-
 
 def run_eqy(row, folder, timeout):
     """Prove the mutated module equal to the original at its ports."""
@@ -222,14 +288,35 @@ def run_eqy(row, folder, timeout):
         shutil.rmtree(work)
     work.mkdir(parents=True)
     depends = " ".join(str(ROOT / name) for name in EQY_DEPENDS.get(module, []))
+    # A looper-FE proof reads every other module of the file list as a black box on both
+    # sides, so it covers the module's own logic and matches the box pins like ports.
+    # A module with a lane count is proved at 4 lanes, the smallest build, because its
+    # partitions grow with the lanes (7,600 for lfe_ingress at 32).
+    boxes = ""
+    sizing = ""
+    if block_of(row) == "lfe":
+        listed = (ROOT / "rtl" / BLOCKS["lfe"]["filelist"]).read_text().split()
+        boxes = " ".join(str(ROOT / name) for name in listed
+                         if name.endswith(".v") and name != row["file"])
+        if re.search(r"\bparameter\s+LANES\b", (ROOT / row["file"]).read_text()):
+            sizing = f"chparam -set LANES 4 {module}\n"
     sections = []
     for side, source in (("gold", ROOT / row["file"]), ("gate", folder / row["file"])):
-        sections.append(f"[{side}]\nread_verilog -sv -I {ROOT}/rtl/include {source} {depends}\n"
-                        f"prep -top {module}\nmemory_map\nopt_clean\n")
-    sections.append("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+        read = f"read_verilog -sv -I {ROOT}/rtl/include {source} {depends}\n"
+        if boxes:
+            read += f"read_verilog -sv -lib -I {ROOT}/rtl/include {boxes}\n"
+        sections.append(f"[{side}]\n{read}{sizing}prep -top {module}\nmemory_map\nopt_clean\n")
+    # looper-FE modules split into 800 to 1,500 partitions, which take 15 minutes or more
+    # with the sby strategy and under a minute with the sat strategy on all cores.
+    if block_of(row) == "lfe":
+        sections.append("[strategy sat]\nuse sat\ndepth 2\n")
+        command = ["eqy", "-j", str(os.cpu_count() or 2)]
+    else:
+        sections.append("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+        command = ["eqy"]
     (work / "check.eqy").write_text("\n".join(sections))
     try:
-        subprocess.run(["eqy", "-f", "check.eqy"], cwd=work, capture_output=True, text=True,
+        subprocess.run([*command, "-f", "check.eqy"], cwd=work, capture_output=True, text=True,
                        timeout=timeout)
     except subprocess.TimeoutExpired:
         return "time-out"
@@ -252,45 +339,69 @@ def run_formal(job, folder, timeout):
         return "time-out"
     status = (out / "status").read_text() if (out / "status").exists() else ""
     if status.startswith("PASS"):
-        return "survived"
-    return "killed" if status.startswith("FAIL") else "undecided"
+        return "pass"
+    return "fail" if status.startswith("FAIL") else "undecided"
 
 
-def read_waivers():
+def read_waivers(table):
+    """Waived row ids, at most two in each block's rows, each with a reason."""
     path = TABLE.parent / "waivers.txt"
     if not path.exists():
         return set()
+    blocks = {row["id"]: block_of(row) for row in table}
     waived = set()
     for line in path.read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             ident, _, reason = line.partition(":")
             if not reason.strip():
                 raise SystemExit(f"waiver {ident} has no reason")
+            if ident.strip() not in blocks:
+                raise SystemExit(f"waiver {ident} names no row of the table")
             waived.add(ident.strip())
-    if len(waived) > 2:
-        raise SystemExit("more than two mutants are waived")
+    for block in BLOCKS:
+        if sum(1 for ident in waived if blocks[ident] == block) > 2:
+            raise SystemExit(f"more than two {block} mutants are waived")
     return waived
 
 
 def run(args):
-    rows = [row for row in read_table()
+    global WORK
+    WORK = ROOT / args.work
+    table = read_table()
+    rows = [row for row in table
             if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)]
     if not rows:
         print("no mutant rows selected")
         return 1
+    waived = read_waivers(table)
+
+    # every named test once on the product, beside the faults
+    tests = sorted({(block_of(row), run) for row in rows for run in row["test"].split()
+                    if run != "eqy"})
+    for block, name in tests:
+        if not name.startswith("formal_") and name not in ("pll_unit", "fll_unit"):
+            run_settings(name, block)
+    # The pool takes work in order, so every product check has started before a row waits
+    # on one.
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, state, test in pool.map(lambda row: run_one(row, args.timeout), rows):
+        product = {key: pool.submit(check_product, *key, args.timeout) for key in tests}
+        for ident, state, test in pool.map(lambda row: run_one(row, product, args.timeout), rows):
             results[ident] = (state, test)
+
+    for (block, name), check in product.items():
+        if check.result()[1] != "pass":
+            print(f"test {name} of {block} does not pass on the product: {check.result()[1]}, so it is skipped")
     good = 0
+    failed = []
     for row in rows:
         state, test = results[row["id"]]
-        good += state in ("killed", "equal")
-        print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} {state:<10} {test}")
-    waived = read_waivers()
-    failed = [row["id"] for row in rows
-              if results[row["id"]][0] not in ("killed", "equal") and row["id"] not in waived]
-    for ident in sorted(waived, key=int):
+        ok = state in ("killed", "equal")
+        good += ok
+        if not ok and row["id"] not in waived:
+            failed.append(row["id"])
+        print(f"mutant {row['id']:>3} {row['unit']:<11} {row['kind']:<7} {state:<10} {test}")
+    for ident in sorted(waived & {row["id"] for row in rows}, key=int):
         print(f"mutant {ident:>3} waived, see dv/mutants/waivers.txt")
     print(f"{good} passed, {len(failed)} failed")
     return 1 if failed else 0
@@ -302,12 +413,16 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--units", nargs="+", required=True, choices=sorted(UNIT_FILES))
     draw_parser.add_argument("--per-unit", type=int, default=4)
-    draw_parser.add_argument("--test", default="smoke_1 errors_1 latency_1 reset_1 pullin_5")
+    draw_parser.add_argument("--kind", choices=["control", "data"],
+                             help="draw one kind only, for a row that left the table")
+    draw_parser.add_argument("--test", default="smoke_1 errors_1 latency_1 reset_1 pullin_5",
+                             help="CI runs of the units' block, formal_JOB or eqy")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*", default=[])
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--work", default="build/mutants", help="folder of the copies")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
