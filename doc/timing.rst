@@ -274,15 +274,39 @@ Result
 
 ``make lfe-synth`` synthesizes ``lfe_top`` at 32 lanes against ``syn/lfe_margin.sdc``.
 
-===========================================  ===============
+===========================================  =====================================
 figure                                       value
-===========================================  ===============
-cells                                        to be measured
-registers                                    to be measured
-area                                         to be measured
-setup slack beyond the 1.0 ns margin         to be measured
-latest path                                  to be measured
-===========================================  ===============
+===========================================  =====================================
+cells                                        761,849
+registers                                    19,427
+area                                         8.10 mm^2
+setup slack beyond the 1.0 ns margin         +0.090 ns (layout estimate)
+latest path                                  lfe_cma, a Y-row product at edge 6 to
+                                             its pair sum at edge 7
+===========================================  =====================================
+
+=============  =========
+unit           cells
+=============  =========
+lfe_ingress    47,002
+lfe_level      46,644
+lfe_timing     65,525
+lfe_pol        223,996
+lfe_cma        373,027
+lfe_egress     996
+lfe_csr        3,764
+top glue       895
+=============  =========
+
+96 MHz is met with 1.0 ns held back. The design is about twice the 250,000 to 400,000
+cells of the looper-FE architecture (Budgets), almost all of it in lfe_pol, whose 512
+multiplies per clock the specification fixes, and in lfe_cma, whose separation term needs
+about 760 real products where the budget allowed 200 for CMA and separation together.
+Before repair the latest endpoints lie 2.4 to 2.6 ns short of the aim, in the separation
+averages of lfe_cma and the log of lfe_level, and repair closes them. A run of the same
+logic one step earlier (cross products one bit wider, butterfly inputs not registered)
+missed the aim by 0.65 ns on the taps into the singularity monitor's determinant, so the
+margin depends on the run.
 
 The butterfly
 ~~~~~~~~~~~~~
@@ -361,9 +385,10 @@ registered inputs, saturation at edge 4        25,266   513        265,761      
 =============================================  =======  =========  ===========  ==========
 
 In the full synthesis of ``lfe_top`` at 32 lanes (``make lfe-synth``) the unit went from
-235,319 to 225,817 cells. Together with the narrower cross products of lfe_cma, the design
-lost 4,482 registers and 4.3 % of its area, and it met 96 MHz where the run before had
-missed by 0.65 ns. The 512 multiplies of the specification stay, so the unit remains
+235,319 to 223,996 cells. Together with the narrower cross products of lfe_cma, the design
+went from 776,560 to 761,849 cells and from 23,909 to 19,427 registers, and it met 96 MHz
+where the run before had missed by 0.65 ns. A sequential equivalence check of the two
+butterfly versions at 4 lanes (yosys-abc ``dsec``) found them equal. The 512 multiplies of the specification stay, so the unit remains
 above the figure of near 40,000 cells at 8 lanes in the looper-FE architecture (Budgets).
 We did not repeat the 8-lane run. At 4 lanes the unit fits the 40,000-cell layout rule.
 
@@ -394,7 +419,9 @@ sample selection depends on the lane count, so the unit stays near 370,000 cells
 lane count and cannot be laid out whole under the 40,000-cell rule.
 
 In the full synthesis of ``lfe_top`` at 32 lanes (``make lfe-synth``) the unit counted
-377,351 cells before and 373,922 after C was narrowed to the 14 bits its range needs.
+377,351 cells before and 373,027 after C was narrowed to the 14 bits its range needs. That
+change was compared with the version before it in simulation only (every output of the
+unit equal over 2 million clocks at 4 lanes), not proved.
 Counted by the registers that the gates feed, the edge-7 pair sums take 32 % of the unit,
 the reference weighting at edge 5 16 %, the cross products 14 % and the W products 11 %.
 Other exact forms were synthesized and not kept. Writing ``conj(p) C_c + p C_q`` as
