@@ -1,4 +1,14 @@
-# looper-CR
+# looper-CR and looper-FE
+
+This repository holds two blocks of a coherent optical LEO downlink receiver that share
+one build, one CI and their generic modules (the reset synchronizer, the commit register
+and the log and gain tables). looper-FE takes the four ADCs of a dual-polarization
+receiver, steers their sampling clock and separates the polarizations, and looper-CR
+recovers the carrier of each tributary and decodes its bits. looper-CR is at release 1.0.
+looper-FE is complete in RTL and tested at the top level and in a chain into looper-CR,
+but not laid out, and its misses are in the known issues at the end.
+
+## looper-CR
 
 looper-CR is a 32-lane BPSK carrier-recovery engine for coherent optical LEO downlink
 receivers. Timing-recovered 8-bit I/Q arrives at 3.072 GBaud as one 512-bit beat of 32
@@ -27,7 +37,7 @@ build. What is short of a target or not run is in the known issues at the end.
  APB4 <-> lcr_csr: shadow registers and commit, Doppler queue staging, counters, irq
 ```
 
-## Features
+### Features
 
 - 512-bit AXI4-Stream input without TREADY, one beat per clock, missing beats detected,
   counted and flagged; 48-bit block counter with PPS capture.
@@ -53,30 +63,7 @@ build. What is short of a target or not run is in the known issues at the end.
 - APB4 registers with shadow copies applied by COMMIT at a block boundary, event
   counters, interrupts and 48-bit snapshot reads. The software view is `sw/lcr_regs.h`.
 
-## Using it
-
-```
-make lint test elab coverage formal mutants   # the CI checks
-make sim TEST=smoke SEED=1               # one top-level test, see doc/verification.rst
-make sim TEST=smoke SEED=1 LANES=8       # the same at 8 lanes, the size that layout takes
-make sim TEST=pullin DF_MHZ=5 BLT=0.001 ESN0_DB=10
-make sim TEST=variance BLT=0.0005 ESN0_DB=10 NSYM=4194304
-make sim TEST=fade ESN0_DB=6 SEED=11
-make synth                               # full-size synthesis, 1.0 ns held back from 96 MHz
-make gls                                 # smoke test on the 8-lane netlist
-make -j4 pnr                             # layout of each 8-lane unit (lcr_pll in two halves), and equivalence
-build/lcr_ref --coeffs --blt 0.0005 --xi 0.7071
-build/lcr_ref --pll-only --blt 0.001 --df 10e6 --esn0 10 --report pullin
-```
-
-The test command is `bash .ci/run`, which installs what it needs and runs
-`make lint test elab coverage formal mutants`. Synthesis, netlist simulation and layout
-are release steps outside CI. The tools behind each step, with their versions and run
-times, are listed in `tools/README.rst`. The documents are in `doc/`: `interface.rst`
-(ports, registers, timing), `architecture.rst` (the design, bit-exact), `timing.rst`
-(synthesis and layout), `verification.rst` (the test plan) and `design_review.rst`.
-
-## Measured results
+### Measured results
 
 All figures below come from the RTL in the simulator unless the table says otherwise,
 with the command that measured them. The CI runs of `make test` use shorter lengths with
@@ -107,10 +94,136 @@ block model of the loop gives +0.12 to +0.88 dB over (12) for the same cases and
 ratios of 0.89 and 1.06 (`build/lcr_ref`, see `doc/architecture.rst`). The model's
 critical Es/N0 at BLT 0.0005 is -11.5 dB, where the reference observes about -8 dB.
 
+## looper-FE
+
+looper-FE is the timing-recovery and polarization-demultiplexing front end that feeds
+looper-CR. It takes the four 8-bit converters of a dual-polarization receiver (X I, X Q,
+Y I, Y Q) at two samples per symbol, 2N samples of each per 96 MHz clock, and steers the
+sampling clock through a 7-bit phase code to the clock synthesizer, so that every even
+sample falls on a symbol centre and the block clock stays locked to the symbol rate. A 2x2
+complex butterfly adapted by CMA, with a separation term for two BPSK tributaries, then
+hands each polarization on in looper-CR's input format, 6 clocks after the beat arrived.
+Its interface is `doc/lfe_interface.rst`, its bit-exact design `doc/lfe_architecture.rst`,
+and the software view `sw/lfe_regs.h`.
+
+```
+ s_axis --->+-------------+   +-----------+   +-----------+   +------------+
+ 4 x 2N x 8 | lfe_ingress |-->| lfe_pol   |-->| lfe_      |-->| m_axis_x   | 16N bit
+            | missing,    |   | 2x2       |   | egress    |   | m_axis_y   | 16N bit
+            | deskew, DC, |   | butterfly |   | valid     |   +------------+
+            | clip counts |   +-----^-----+   | rules     |
+            +------+------+         | taps    +-----^-----+
+                   |          +-----+-------+       | gate
+                   |          | lfe_cma     |-------+
+                   +--------->| CMA, sepa-  |
+                   |          | ration, SOP |    +-----------+
+                   |          | modes, gate |    | lfe_level |
+                   |          +-------------+    | power,    |
+                   +-------------------------->  | fade,     |
+                   |   +-------------------+     | settle    |
+                   +-->| lfe_timing        |<----+-----------+
+                       | Gardner, PI loop, |-----> phase_code, 7 bit, to the synthesizer
+                       | slew limit, lock, |
+                       | sequencer         |
+                       +-------------------+
+ APB4 <-> lfe_csr: shadow registers and commit, tap shadows, counters, snapshots, irq
+```
+
+### Features
+
+- Input of four converters of 2N 8-bit samples per clock without TREADY, missing beats
+  counted and flagged, integer deskew of 0 to 7 samples per converter, a DC estimate per
+  converter removed and frozen in holdover, clipped codes counted per converter.
+- One power estimate for both polarizations, its log2, a settled detector, a fade
+  detector against a slow reference, and one normalization factor for the timing detector
+  and the CMA step, with no per-sample gain.
+- Gardner detector on every symbol of both polarizations, normalized, a PI loop with
+  acquisition and tracking gears, a slew limit of MAX_STEP steps per clock on the port
+  code and the anti-windup that keeps the phase demand within MAX_STEP of the code, a
+  timing lock detector with hysteresis and no divider, 7 clocks from a beat to the code.
+- Sequencer IDLE, LEVEL, T_ACQ, T_TRACK and HOLDOVER with grace period, holdover limit,
+  lock-loss wait, REACQUIRE and the priority ENABLE, REACQUIRE, fade, lock loss. The code
+  keeps turning at the held rate through a fade.
+- 2x2 complex butterfly on every lane with rounding, saturation and saturation counts.
+- CMA from four lanes per beat and their predecessors with a gradient delay of 6 blocks,
+  the DUAL separation term on the differential non-circularity of each output, SINGLE
+  with the Y row held at the orthogonal complement, FROZEN with firmware taps written
+  together with the mode, starting taps at the scaled identity or swapped identity, a
+  singularity monitor that re-initializes the Y row, a convergence flag and an output
+  gate that convergence only opens.
+- APB4 registers with shadow copies applied by COMMIT at a block boundary, tap shadows
+  that follow the live taps outside FROZEN, saturating counters, interrupts and atomic
+  snapshots of the taps, the code and the frequency integrator.
+- 32 lanes by default, built and tested at 8 and 4 lanes too.
+
+### Measured results
+
+All figures come from the RTL in the simulator at 32 lanes with the channel and
+synthesizer models closing the timing loop (synthesizer latency 8 clocks), unless the row
+says otherwise. The target runs switch the model compare off (`+NOMODEL`) for speed; the CI
+runs of `make lfe-test-top` compare every clock with the bit-exact model.
+
+| target | requirement | measured | command |
+|---|---|---|---|
+| 1 latency | fixed, at most 12 clocks | 6 clocks for every beat, each valid output beat from the delivered beat 6 clocks earlier, one gap per missing beat | `make lfe-sim TEST=latency SEED=1` |
+| 2 acquisition | timing lock and convergence (gate open) within 2^14 blocks of level settling, +-100 ppm, +-300 MHz, random SOP, 10 dB, 20 seeds SINGLE and 20 DUAL | 40 of 40; worst 2,593 blocks (SINGLE seed 20, +100 ppm, +300 MHz); the SOP [[1, j], [j, 1]] / sqrt(2), seed 40: 2,071 blocks. In 3 seeds the sampling error in the 1,024 blocks after the gate opened was 33 to 54 steps rms (known issues) | `make lfe-acquire-sweep` |
+| 3 jitter, phase demand | within 1 dB of 2 BL Tb S_u(0) / K_u^2, -5 to 10 dB, BL 50 and 200 kHz, 0 and 100 ppm | 16 of 16, -0.19 to +0.62 dB (SINGLE) | `make lfe-jitter` |
+| 3 jitter, sampling phase | within 1 dB of that theory plus q^2/6 + (s q)^2/12 | 16 of 16, -0.91 to +0.62 dB (SINGLE) | `make lfe-jitter` |
+| 4 turning SOP | MER at 10 krad/s within 0.5 dB of a static SOP at 0 dB | 0.07 dB in SINGLE, 0.01 dB in DUAL | `make lfe-sop-turn` |
+| 4 crosstalk | DUAL below -20 dB at 10 dB | -35.3 to -37.2 dB mean over four SOPs static and turning, the SOP [[1, j], [j, 1]] / sqrt(2) among them; worst single window -27.1 dB | `make lfe-sop-turn` |
+| 5 implementation loss | MER within 0.5 dB of the ideal receiver at 0 and 10 dB, SINGLE and DUAL | 0.01 dB SINGLE, 0.02 dB DUAL, at both | `make lfe-mer` |
+| 6 chain, acquisition | looper-CR locks within 2^18 symbols of its AGC settling behind looper-FE, SINGLE, +100 ppm, random SOP, +-300 MHz | +300 MHz: 81,792 symbols; -300 MHz: 98,976; DUAL with a second looper-CR, +300 MHz: 98,976 on both, crosstalk -43.5 and -41.5 dB | `make chain-target6` |
+| 6 chain, -5 dB | looper-CR holds lock at -5 dB, BLT 0.0005, over 2^22 symbols, gate at its reset setting | missed: held in seed 2; the front end lost timing lock once in seed 1 and twice in seed 9, and looper-CR lost lock once in seed 3 (known issues) | `make chain-sim TEST=lowsnr SEED=s NSYM=4194304` |
+| double model, pull-in | every seed within 2^14 blocks at 400 kHz with 15 blocks of delay, +-100 ppm, MAX_STEP 1, 2 and 3, 60 seeds each | 360 of 360, worst 1,482 blocks; MAX_STEP 1 without the anti-windup: 9 of 120 never locked | `build/lfe_ref --report pullin --bl 400e3 --ppm p --max-step m --seeds 60 --df-max 300e6` |
+| double model, separation | DUAL below -20 dB from the SOP [[1, j], [j, 1]] / sqrt(2) and 20 random SOPs at 0 and 10 dB | 80 of 80 runs, worst -24.0 dB at 0 dB and -36.5 dB at 10 dB; without the separation term 3 of 80 | `build/lfe_ref --report separation --sop j\|rand --esn0 0\|10 [--sep off]` |
+| coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.3 % branches, 45 of 50 cover points (known issues) | `make coverage` |
+| formal | commit handshake, slew limit and anti-windup, output valid rules | 3 of 3 proofs pass by k-induction: register block (depth 12), loop filter (2), egress (4) | `make formal` |
+| mutants | 30 one-line faults across the units, half in control logic, at most two waived | 24 caught by a test, 5 proved equal by eqy, 1 waived | `make mutants` |
+| clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.090 ns beyond it (synthesis layout estimate); 761,849 cells, 8.10 mm^2, of which lfe_cma 373,027 and lfe_pol 223,996 | `make lfe-synth` |
+
+## Using it
+
+```
+make lint test elab coverage formal mutants   # the CI checks
+make sim TEST=smoke SEED=1               # one top-level test, see doc/verification.rst
+make sim TEST=smoke SEED=1 LANES=8       # the same at 8 lanes, the size that layout takes
+make sim TEST=pullin DF_MHZ=5 BLT=0.001 ESN0_DB=10
+make sim TEST=variance BLT=0.0005 ESN0_DB=10 NSYM=4194304
+make sim TEST=fade ESN0_DB=6 SEED=11
+make synth                               # full-size synthesis, 1.0 ns held back from 96 MHz
+make gls                                 # smoke test on the 8-lane netlist
+make -j4 pnr                             # layout of each 8-lane unit (lcr_pll in two halves), and equivalence
+build/lcr_ref --coeffs --blt 0.0005 --xi 0.7071
+build/lcr_ref --pll-only --blt 0.001 --df 10e6 --esn0 10 --report pullin
+
+make lfe-sim TEST=smoke MODE=dual SEED=2 # one looper-FE test, see doc/verification.rst
+make lfe-sim TEST=maxstep MAX_STEP=1 PPM=100 LANES=4
+make lfe-test-top                        # the looper-FE CI runs at 32, 8 and 4 lanes
+make lfe-targets                         # looper-FE Targets 2 to 5, outside CI
+make chain-sim TEST=acquire SEED=3 DF_MHZ=300   # looper-FE feeding looper-CR
+make chain-target6                       # the chain runs of looper-FE's Target 6
+make lfe-synth                           # looper-FE full-size synthesis
+build/lfe_ref --coeffs --bl 400e3 --xi 0.7071 --esn0 10
+build/lfe_ref --report pullin --bl 400e3 --ppm 100 --max-step 1 --seeds 60
+build/lfe_ref --report separation --sop j --esn0 0
+```
+
+The test command is `bash .ci/run`, which installs what it needs and runs
+`make lint test elab coverage formal mutants`. Synthesis, netlist simulation and layout
+are release steps outside CI. The tools behind each step, with their versions and run
+times, are listed in `tools/README.rst`. The documents are in `doc/`: for looper-CR
+`interface.rst` (ports, registers, timing) and `architecture.rst` (the design,
+bit-exact), for looper-FE `lfe_interface.rst` and `lfe_architecture.rst`, and for both
+`timing.rst` (synthesis and layout), `verification.rst` (the test plan) and
+`design_review.rst`.
+
 ## Known issues
 
 Each line is a check that was not run, a target that was missed or a weakness that is
-known, with its reason. None of them corrupts data or hangs the block.
+known, with its reason. None of them corrupts data or hangs a block.
+
+### looper-CR
+
 
 - The slip estimator misses the stated accuracy at -5 dB, and its two natural-slip runs
   fail (`phasenoise_1` and `phasenoise_16` in `TB_KNOWN_FAIL`). Two rules were tried
@@ -183,3 +296,61 @@ known, with its reason. None of them corrupts data or hangs the block.
   itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
   that figure. The reset depth is 4 dB.
 - One mutant is waived rather than caught or proved equal (`dv/mutants/waivers.txt`).
+
+### looper-FE
+
+- Target 6 is missed at -5 dB. Behind looper-FE at its reset settings, looper-CR held lock
+  over 2^22 symbols in seed 2 only: the front end lost timing lock once in seed 1 and
+  twice in seed 9, so its gate closed and looper-CR reacquired, and in seed 3 looper-CR
+  lost lock once with the front end locked (`make chain-sim TEST=lowsnr SEED=s
+  NSYM=4194304`). Two lock averages were tried, 2^11 blocks (seeds 2 and 9 lost lock) and
+  the reset 2^13. An OFF fraction of 2/256 instead of 3/256 held seeds 2 and 9 but lost
+  lock in the 8-lane CI run `chain_lowsnr_reset`, so the reset keeps 3/256. The timing
+  lock statistic in SINGLE at -5 dB averages 0.0173 of the total power in the double model,
+  close to OFF (0.0117), and that is where the margin is lost.
+- `chain_lowsnr_1` (in `CHAIN_KNOWN_FAIL`, 8 lanes, TLOCK_CFG.SH 15) loses the front end's
+  timing lock twice at -5 dB, so looper-CR sees missing beats and reacquires.
+- At -5 dB the gate opens 18,000 to 118,000 blocks after the level settles, because the
+  lock average of 2^13 blocks must climb close to its locked value before it passes ON.
+  No target covers this.
+- In 3 of the 40 seeds of `make lfe-acquire-sweep` the gate opened within the target while
+  the sampling error in the next 1,024 blocks was 33 to 54 steps rms (MER 7 to 9 dB).
+  The lock averages start from 0, so a lucky starting phase can give the flag early, and
+  the 512-block dwell ends before the loop has pulled in. A dwell of 2,048 blocks cured
+  those seeds but lost lock in the -5 dB CI run `low_single_11`, so the reset keeps 512.
+- The design takes 761,849 cells at 32 lanes (`make lfe-synth`), about twice the plan's
+  250,000 to 400,000. lfe_cma takes 373,027 cells at every lane count, because its
+  separation term needs about 760 real products, and it cannot be laid out whole under
+  the 40,000-cell rule at any size. `make pnr` has not been run for looper-FE. Narrower
+  separation products (about 17,000 cells) and two CMA pairs per block instead of four
+  (about 150,000) are possible, but both change the specification and the second needs a
+  study in the double model first.
+- Five cover points of the test plan are not reached by any CI run (see
+  `dv/coverage/cov_report.py`): SINGLE to FROZEN, a code move of 3 steps with MAX_STEP 3,
+  and ENABLE over a fade, ENABLE over a lock loss and REACQUIRE over a lock loss in one
+  sequencer step.
+- The timing detector takes no touch flag. With a non-zero deskew, up to 7 samples per
+  converter of the beat after a missing beat come from the missing beat and still enter
+  that block's detector sum, so the loop takes one noisy update. Output beats are not
+  affected, because egress drops every beat that touches a missing one.
+- The DC estimate has 8 fraction bits, and without noise its rounded step can leave it
+  about 2 codes from the true offset.
+- The convergence flag is a coarse indication. With RHO_ON at 1/8 a row already passes at
+  about -4 dB of crosstalk at 10 dB, and at -5 dB nothing separates aligned from
+  unaligned taps, so in DUAL at -5 dB the flag may not set.
+- The reset loop gains use the detector slope of two tributaries at 10 dB. In SINGLE, the
+  reset mode, the slope is 9 % lower, so both gears run 9 % below their stated bandwidth.
+- The CMA step and the starting taps are normalized by the mean square per converter
+  sample, where the double model used the on-time power per polarization, so the
+  effective step can differ from the double model's by up to a factor of 2. The
+  double model saturates phi against the code after the code moves, where the RTL
+  saturates against the code in use.
+- Target 3 was measured in SINGLE only, and Targets 4 and 5 at 0 ppm without a carrier
+  offset, because the ideal receiver needs exact symbol timing. The chain's acquisition
+  runs one seed at each end of +-300 MHz, not a 20-seed sweep.
+- The narrower cross product of lfe_cma was compared with the version before it in
+  simulation only, and the looper-FE mutants proved equal by eqy are proved at 4 lanes.
+- The unit synthesis runs of the butterfly and of lfe_cma in `doc/timing.rst` used unit
+  scripts that are not in the repository, so only the `make lfe-synth` figures can be
+  repeated from it.
+- One looper-FE mutant is waived (`dv/mutants/waivers.txt`, row 73).
