@@ -279,14 +279,16 @@
   // Requests that meet in one step of the sequencer
 
   // Each pass repeats the same stimulus from reset, so the block takes the same steps
-  // until the pass adds its request: REACQUIRE in the step that sees the fade, or a lock
-  // loss whose unlocked count reaches UNLOCK in that step. Shadow writes change nothing
-  // before their commit, and the lock flag does not steer the loop, so neither moves
-  // the fade.
+  // until the pass adds its requests: REACQUIRE or ENABLE clear in the step that sees the
+  // fade, and a lock loss whose unlocked count reaches UNLOCK in that step. Shadow writes
+  // change nothing before their commit, and the lock flag does not steer the loop, so
+  // neither moves the fade.
   typedef enum int {
     FADE_ALONE,
     WITH_REACQUIRE,
-    WITH_LOCK_LOSS
+    WITH_LOCK_LOSS,
+    WITH_REACQUIRE_AND_LOCK_LOSS,
+    WITH_ENABLE_CLEAR_AND_LOCK_LOSS
   } collision_e;
 
   localparam int COLLIDE_UNLOCK = 64;
@@ -294,6 +296,8 @@
   task automatic collide_pass(input collision_e request, input longint step_at,
                               output longint hold_at, output int returned);
     longint settled, opened, base, start;
+    bit lock_loss = request inside {WITH_LOCK_LOSS, WITH_REACQUIRE_AND_LOCK_LOSS,
+                                    WITH_ENABLE_CLEAR_AND_LOCK_LOSS};
     power_on_reset();
     configure(int'(LFE_MODE_SINGLE));
     open_stream(1'b0);
@@ -303,32 +307,53 @@
     tick(200);
     start = lfe_tb_stream_clocks(stream) + 150;
     add_fade(start, 15.0, 1200);
+
+    // the flag falls at edge 7 of block B and T_ACQ would follow UNLOCK steps later
+    if (lock_loss) begin
+      write(LFE_REG_TDWELL, put(LFE_RST_TDWELL, LFE_TDWELL_UNLOCK_LSB, 16, COLLIDE_UNLOCK));
+      write(LFE_REG_TLOCK_CFG, put(put(LFE_RST_TLOCK_CFG, LFE_TLOCK_ON_LSB, 8, 255),
+                                   LFE_TLOCK_OFF_LSB, 8, 255));
+      while (cycle - base < step_at - COLLIDE_UNLOCK - 9) tick();
+      command(LFE_CMD_COMMIT);
+    end
+
+    // a CTRL or CMD write that starts 3 clocks ahead lands in the fade step
     case (request)
-      WITH_REACQUIRE: begin
+      WITH_REACQUIRE, WITH_REACQUIRE_AND_LOCK_LOSS: begin
         while (cycle - base < step_at - 3) tick();
         command(LFE_CMD_REACQUIRE);
         tick();
         expect_state(LFE_ST_T_ACQ, "REACQUIRE with the fade start");
         wait_state(LFE_ST_HOLDOVER, 8, "HOLDOVER after REACQUIRE with the fade start");
       end
-      WITH_LOCK_LOSS: begin
-        // the flag falls at edge 7 of block B and T_ACQ would follow UNLOCK steps later
-        write(LFE_REG_TDWELL, put(LFE_RST_TDWELL, LFE_TDWELL_UNLOCK_LSB, 16, COLLIDE_UNLOCK));
-        write(LFE_REG_TLOCK_CFG, put(put(LFE_RST_TLOCK_CFG, LFE_TLOCK_ON_LSB, 8, 255),
-                                     LFE_TLOCK_OFF_LSB, 8, 255));
-        while (cycle - base < step_at - COLLIDE_UNLOCK - 9) tick();
-        command(LFE_CMD_COMMIT);
-        wait_state(LFE_ST_HOLDOVER, COLLIDE_UNLOCK + 16, "HOLDOVER with the lock loss");
-        check(lock_fell_cycle - base == step_at - COLLIDE_UNLOCK,
-              $sformatf("lock flag fell at cycle %0d of the pass, %0d before the fade step",
-                        lock_fell_cycle - base, step_at - (lock_fell_cycle - base)));
-        expect_counter(LFE_REG_CNT_LOCK_LOSS, 1, "CNT_LOCK_LOSS with the fade start");
+      WITH_ENABLE_CLEAR_AND_LOCK_LOSS: begin
+        while (cycle - base < step_at - 3) tick();
+        write(LFE_REG_CTRL, 0);
+        tick();
+        expect_state(LFE_ST_IDLE, "ENABLE clear with the fade start");
       end
+      WITH_LOCK_LOSS: wait_state(LFE_ST_HOLDOVER, COLLIDE_UNLOCK + 16, "HOLDOVER with the lock loss");
       default: wait_state(LFE_ST_HOLDOVER, 400, "fade");
     endcase
+    if (lock_loss)
+      check(lock_fell_cycle - base == step_at - COLLIDE_UNLOCK,
+            $sformatf("lock flag fell at cycle %0d of the pass, %0d before the fade step",
+                      lock_fell_cycle - base, step_at - (lock_fell_cycle - base)));
+    if (request == WITH_LOCK_LOSS)
+      expect_counter(LFE_REG_CNT_LOCK_LOSS, 1, "CNT_LOCK_LOSS with the fade start");
     tick();
-    hold_at = state_entered[LFE_ST_HOLDOVER] - base;
-    while (dut_state() == int'(LFE_ST_HOLDOVER)) tick();
+
+    // IDLE holds through the fade, so it must never reach HOLDOVER
+    if (request == WITH_ENABLE_CLEAR_AND_LOCK_LOSS) begin
+      hold_at = state_entered[LFE_ST_IDLE] - base;
+      tick(1400);
+      check(state_entered[LFE_ST_HOLDOVER] < base,
+            $sformatf("HOLDOVER at cycle %0d of the pass after ENABLE clear",
+                      state_entered[LFE_ST_HOLDOVER] - base));
+    end else begin
+      hold_at = state_entered[LFE_ST_HOLDOVER] - base;
+      while (dut_state() == int'(LFE_ST_HOLDOVER)) tick();
+    end
     returned = dut_state();
     stream = null;
     source.running = 1'b0;
@@ -339,7 +364,7 @@
     int returned;
     bit [31:0] status;
 
-    watchdog = 250000;
+    watchdog = 400000;
 
     // the fade alone, then REACQUIRE and a lock loss in its step
     collide_pass(FADE_ALONE, 0, hold_at, returned);
@@ -354,6 +379,16 @@
     collide_pass(WITH_LOCK_LOSS, hold_at, hold_again, returned);
     check(hold_again == hold_at && returned == int'(LFE_ST_T_TRACK),
           $sformatf("lock loss with the fade start: HOLDOVER at cycle %0d (alone %0d), returned to %s",
+                    hold_again, hold_at, state_name(returned)));
+
+    // three requests in the fade step, where the highest one decides
+    collide_pass(WITH_REACQUIRE_AND_LOCK_LOSS, hold_at, hold_again, returned);
+    check(hold_again == hold_at + 1 && returned == int'(LFE_ST_T_ACQ),
+          $sformatf("REACQUIRE with the fade start and a lock loss: HOLDOVER at cycle %0d (alone %0d), returned to %s",
+                    hold_again, hold_at, state_name(returned)));
+    collide_pass(WITH_ENABLE_CLEAR_AND_LOCK_LOSS, hold_at, hold_again, returned);
+    check(hold_again == hold_at && returned == int'(LFE_ST_IDLE),
+          $sformatf("ENABLE clear with the fade start and a lock loss: IDLE at cycle %0d (HOLDOVER alone %0d), then %s",
                     hold_again, hold_at, state_name(returned)));
 
     // REACQUIRE during HOLDOVER makes the return an entry, and ENABLE clear ends it

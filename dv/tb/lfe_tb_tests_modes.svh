@@ -115,7 +115,7 @@
 
   task automatic test_maxstep();
     longint settled, opened, wraps_expected;
-    int trib_x, trib_y;
+    int trib_x, trib_y, limit_moves;
 
     if (!ppm_given) ppm = 100.0;
     watchdog = 60000 + 2 * blocks;
@@ -132,8 +132,45 @@
           $sformatf("%0d code wraps, the offset gives %0d", code_wraps, wraps_expected));
     check(phase_rms() < PHASE_RMS_LIMIT,
           $sformatf("rms sampling error %.2f steps with MAX_STEP %0d", phase_rms(), slew_limit));
-    figures = $sformatf("MAX_STEP %0d at %.0f ppm: gate open %0d blocks after settling, %0d wraps, rms error %.2f steps",
-                        slew_limit, ppm, opened - settled, code_wraps, phase_rms());
+    if (slew_limit == 3) slew_burst(limit_moves);
+    figures = $sformatf("MAX_STEP %0d at %.0f ppm: gate open %0d blocks after settling, %0d wraps, rms error %.2f steps%s",
+                        slew_limit, ppm, opened - settled, code_wraps, phase_rms(),
+                        slew_limit == 3 ? $sformatf(", %0d full-limit moves at 32 times TKP_ACQ", limit_moves) : "");
+  endtask
+
+  // T_ACQ with TKP_ACQ raised 32 times (EXP 13 to 8) gives 14.7 steps per unit u, so the
+  // proportional term alone passes 3 steps once |u| exceeds 0.2 and the loop rings against
+  // the clamp. The code must then move by the full 3 steps in some blocks and never by more.
+  task automatic slew_burst(output int limit_moves);
+    int step, state_before;
+    logic [6:0] code_before;
+
+    write(LFE_REG_TKP_ACQ, put(LFE_RST_TKP_ACQ, 16, 5, 8));
+    commit();
+    command(LFE_CMD_REACQUIRE);
+    tick();
+    expect_state(LFE_ST_T_ACQ, "REACQUIRE with the raised gain");
+    limit_moves = 0;
+    for (int k = 0; k < 2048; k++) begin
+      state_before = dut_state();
+      code_before = phase_code;
+      tick();
+      step = (int'(phase_code) - int'(code_before)) & 127;
+      if (step >= 64) step -= 128;
+      if ((state_before == int'(LFE_ST_T_ACQ) || state_before == int'(LFE_ST_T_TRACK)) &&
+          (step == 3 || step == -3))
+        limit_moves++;
+    end
+    check(limit_moves > 0, "no code move of 3 steps with 32 times TKP_ACQ");
+    check(slew_violations == 0, $sformatf("%0d code moves beyond 3 steps with 32 times TKP_ACQ",
+                                          slew_violations));
+
+    // design gain again
+    write(LFE_REG_TKP_ACQ, LFE_RST_TKP_ACQ);
+    commit();
+    command(LFE_CMD_REACQUIRE);
+    tick(16);
+    wait_gate(ACQUIRE_LIMIT + 1024, "gate after the raised gain");
   endtask
 
   // FROZEN from a converged DUAL with one commit, then firmware taps with the mode
@@ -196,8 +233,8 @@
   task automatic test_modes();
     longint settled, opened;
     int trib_x, trib_y, trib_single;
-    taps_t taps;
-    bit [31:0] status;
+    taps_t taps, frozen_taps;
+    bit [31:0] status, value, shadow[4];
 
     watchdog = 150000 + 4 * blocks;
     start_block(int'(LFE_MODE_SINGLE));
@@ -235,7 +272,25 @@
     snapshot_taps(taps);
     check(complement_error(taps) <= 4.0 / 512.0,
           $sformatf("SINGLE again: Y row not the complement of X: %s", taps_text(taps)));
-    figures = "SINGLE, DUAL and SINGLE again without a gap in X";
+
+    // SINGLE to FROZEN keeps the taps in use at the mode write, complement included
+    write(LFE_REG_MODE_CFG, mode_cfg(int'(LFE_MODE_FROZEN)));
+    for (int t = 0; t < 4; t++) read(LFE_REG_TAP_A + 4 * t, shadow[t]);
+    commit();
+    tick(16);
+    read_status(status);
+    check(field(status, LFE_STATUS_MODE_LSB, 2) == LFE_MODE_FROZEN, "STATUS.MODE not FROZEN");
+    snapshot_taps(frozen_taps);
+    for (int t = 0; t < 4; t++) begin
+      read(LFE_REG_SNAP_TAP_A + 4 * t, value);
+      check(value == shadow[t], $sformatf("SINGLE to FROZEN: tap %0d in use 0x%08h, shadow at the mode write 0x%08h",
+                                          t, value, shadow[t]));
+    end
+    tick(1000);
+    snapshot_taps(taps);
+    check(taps_equal(frozen_taps, taps), $sformatf("taps moved in FROZEN after SINGLE: %s, then %s",
+                                                   taps_text(frozen_taps), taps_text(taps)));
+    figures = "SINGLE, DUAL and SINGLE again without a gap in X, then FROZEN from SINGLE";
   endtask
 
   // Commits during traffic
