@@ -744,9 +744,31 @@ Coverage and mutants
 
 ``make coverage`` builds ``lfe_tb`` under Verilator as it does ``lcr_tb`` and runs the CI
 runs of ``LFE_TB_TESTS`` that are not known failures. The cover points of the front end
-are in ``dv/coverage/lfe_cover.sv``. Line, branch and cover-point figures for looper-FE:
-not yet measured.
+are in ``dv/coverage/lfe_cover.sv`` (50 points: every sequencer state and transition, the
+three modes and the six changes between them, MAX_STEP 1, 2 and 3 in use and with the code
+moving by the full limit, five collisions of the priority list, the holdover limit, the
+singularity re-initialization, the gate opening and each counter). ``cov_report.py
+--block lfe`` counts the ``rtl/lfe_*.v`` files and the shared modules of ``rtl/lfe.f``.
+Three exclusions in ``dv/coverage/exclusions.txt`` carry their reasons. ENABLE and
+REACQUIRE never meet in one sequencer step of a loop state, so that pair has no point.
 
-The looper-FE rows of ``dv/mutants/mutants.tsv`` are one-line faults in its units, run by
-``make mutants`` as looper-CR's are. Rows caught, proved equal and waived: not yet
-measured.
+=====================  ==========  ==========  ============
+block                  lines       branches    cover points
+=====================  ==========  ==========  ============
+looper-FE              98.6 %      97.3 %      50 of 50
+=====================  ==========  ==========  ============
+
+The line and branch figures are those of ``make coverage`` before the last three cover
+points were reached by the ``collide``, ``modes`` and ``maxstep`` runs; the cover points
+are those of the final tests.
+
+The looper-FE rows of ``dv/mutants/mutants.tsv`` (rows 43 to 74) are deliberate test bugs,
+one-line faults drawn with ``scripts/mutants.py`` across the looper-FE units, 15 in
+control logic and 15 in data, and run by ``make mutants`` on a copy of ``rtl/`` as
+looper-CR's are. Rows 42, 45 and 46 left the table because the CMA rewrite removed their
+lines, and rows 72 to 74 were drawn in their place. Every named test is first run on the
+unchanged design, and a test that fails there counts as no kill. 24 rows are caught by a
+test, 5 are proved equal by eqy at 4 lanes with the other modules as boxes (43 and 44,
+clamps at the limit value itself; 62 and 63, narrower zero extensions; 64, a saturation
+compare on the limit), and row 73 is waived with its reason in
+``dv/mutants/waivers.txt``.

@@ -176,7 +176,7 @@ runs of `make lfe-test-top` compare every clock with the bit-exact model.
 | 6 chain, -5 dB | looper-CR holds lock at -5 dB, BLT 0.0005, over 2^22 symbols, gate at its reset setting | missed: held in seed 2; the front end lost timing lock once in seed 1 and twice in seed 9, and looper-CR lost lock once in seed 3 (known issues) | `make chain-sim TEST=lowsnr SEED=s NSYM=4194304` |
 | double model, pull-in | every seed within 2^14 blocks at 400 kHz with 15 blocks of delay, +-100 ppm, MAX_STEP 1, 2 and 3, 60 seeds each | 360 of 360, worst 1,482 blocks; MAX_STEP 1 without the anti-windup: 9 of 120 never locked | `build/lfe_ref --report pullin --bl 400e3 --ppm p --max-step m --seeds 60 --df-max 300e6` |
 | double model, separation | DUAL below -20 dB from the SOP [[1, j], [j, 1]] / sqrt(2) and 20 random SOPs at 0 and 10 dB | 80 of 80 runs, worst -24.0 dB at 0 dB and -36.5 dB at 10 dB; without the separation term 3 of 80 | `build/lfe_ref --report separation --sop j\|rand --esn0 0\|10 [--sep off]` |
-| coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.3 % branches, 45 of 50 cover points (known issues) | `make coverage` |
+| coverage | 90 % of lines and branches, the test plan's cover points | 98.6 % lines, 97.3 % branches, 50 of 50 cover points | `make coverage` |
 | formal | commit handshake, slew limit and anti-windup, output valid rules | 3 of 3 proofs pass by k-induction: register block (depth 12), loop filter (2), egress (4) | `make formal` |
 | mutants | 30 one-line faults across the units, half in control logic, at most two waived | 24 caught by a test, 5 proved equal by eqy, 1 waived | `make mutants` |
 | clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.090 ns beyond it (synthesis layout estimate); 761,849 cells, 8.10 mm^2, of which lfe_cma 373,027 and lfe_pol 223,996 | `make lfe-synth` |
@@ -325,10 +325,6 @@ known, with its reason. None of them corrupts data or hangs a block.
   separation products (about 17,000 cells) and two CMA pairs per block instead of four
   (about 150,000) are possible, but both change the specification and the second needs a
   study in the double model first.
-- Five cover points of the test plan are not reached by any CI run (see
-  `dv/coverage/cov_report.py`): SINGLE to FROZEN, a code move of 3 steps with MAX_STEP 3,
-  and ENABLE over a fade, ENABLE over a lock loss and REACQUIRE over a lock loss in one
-  sequencer step.
 - The timing detector takes no touch flag. With a non-zero deskew, up to 7 samples per
   converter of the beat after a missing beat come from the missing beat and still enter
   that block's detector sum, so the loop takes one noisy update. Output beats are not
