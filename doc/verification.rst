@@ -758,10 +758,6 @@ block                  lines       branches    cover points
 looper-FE              98.6 %      97.3 %      50 of 50
 =====================  ==========  ==========  ============
 
-The line and branch figures are those of ``make coverage`` before the last three cover
-points were reached by the ``collide``, ``modes`` and ``maxstep`` runs; the cover points
-are those of the final tests.
-
 The looper-FE rows of ``dv/mutants/mutants.tsv`` (rows 43 to 74) are deliberate test bugs,
 one-line faults drawn with ``scripts/mutants.py`` across the looper-FE units, 15 in
 control logic and 15 in data, and run by ``make mutants`` on a copy of ``rtl/`` as
