@@ -143,9 +143,5 @@ gls: $(GLS_NETLIST)
 mutants: | $(BUILD)
 	python3 scripts/mutants.py run --jobs $(shell nproc)
 
-# the settings of one CI run of the testbench, for the mutant runner
-print-run-%:
-	@echo $(TB_RUN_$*)
-
 clean:
 	rm -rf $(BUILD)

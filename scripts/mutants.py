@@ -280,6 +280,7 @@ EQY_DEPENDS = {
     "lcr_lockdet": ["rtl/lcr_commit_reg.v", "rtl/lcr_lock_compare.v"],
 }
 
+
 def run_eqy(row, folder, timeout):
     """Prove the mutated module equal to the original at its ports."""
     module = Path(row["file"]).stem
