@@ -82,9 +82,7 @@ if {$top eq "lcr_top"} {
   report_checks -from $rot_out -to $det_eps -format end -digits 3 > $report_dir/ideal_detector.txt
   set_false_path -from $loop_delta -to $loop_ends
   set_false_path -from $rot_out -to $det_eps
-  report_checks -format end -digits 3 > $report_dir/ideal_other.txt
-} else {
-  report_checks -format end -digits 3 > $report_dir/ideal_other.txt
 }
+report_checks -format end -digits 3 > $report_dir/ideal_other.txt
 
 write_netlist -flat -noattr $netlist

@@ -180,19 +180,26 @@ def is_register(point):
     return "/" in point
 
 
+def read_run(report_dir, netlist, library, units, top, cells):
+    """Cells by unit, the estimate's paths and the worst endpoints of one run, with the
+    netlist's cell count checked against the run's."""
+    counts, netlist_cells = unit_cells(netlist, library, units)
+    paths, apart = read_estimate(report_dir / "estimate.txt", top)
+    ends = (report_dir / "paths_end.txt").read_text().splitlines()
+    if not ends:
+        raise ReportError("paths_end.txt is empty")
+    if netlist_cells != int(cells):
+        raise ReportError(f"the netlist holds {netlist_cells} cells, the run reports {cells}")
+    return counts, paths, apart, ends
+
+
 def summary_lfe(report_dir, netlist, library, cells, registers, area, period, worst):
     """looper-FE: cells by unit, the latest paths of the estimate, the worst endpoints."""
     try:
-        counts, netlist_cells = unit_cells(netlist, library, LFE_UNITS)
-        paths, apart = read_estimate(report_dir / "estimate.txt", "lfe_top")
-        ends = (report_dir / "paths_end.txt").read_text().splitlines()
-        if not ends:
-            raise ReportError("paths_end.txt is empty")
+        counts, paths, apart, ends = read_run(report_dir, netlist, library, LFE_UNITS,
+                                              "lfe_top", cells)
     except (ReportError, OSError) as error:
         print(f"timing summary: {error}")
-        return 1
-    if netlist_cells != int(cells):
-        print(f"timing summary: the netlist holds {netlist_cells} cells, the run reports {cells}")
         return 1
     print(f"cells {cells}, registers {registers}, area {area} um2")
     print("cells by unit, gates counted with the unit whose registers they feed:")
@@ -241,18 +248,11 @@ def main() -> int:
         return summary_lfe(report_dir, netlist, library, cells, registers, area, period, worst)
 
     try:
-        counts, netlist_cells = unit_cells(netlist, library, UNITS)
-        paths, apart = read_estimate(report_dir / "estimate.txt", top)
+        counts, paths, apart, ends = read_run(report_dir, netlist, library, UNITS, top, cells)
         ideal = {name: read_ideal(report_dir / f"ideal_{name}.txt")
                  for name in ("loop", "detector", "other")}
-        ends = (report_dir / "paths_end.txt").read_text().splitlines()
-        if not ends:
-            raise ReportError("paths_end.txt is empty")
     except (ReportError, OSError) as error:
         print(f"timing summary: {error}")
-        return 1
-    if netlist_cells != int(cells):
-        print(f"timing summary: the netlist holds {netlist_cells} cells, the run reports {cells}")
         return 1
 
     print(f"cells {cells}, registers {registers}, area {area} um2")
