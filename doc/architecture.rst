@@ -146,12 +146,12 @@ block rotated with frequency F. After the last segment the ramp continues with t
 rate. A late head is applied from its start frequency as it stands, without the ramp it
 missed.
 
-Segments are written to the staging registers and pushed with ``CMD.DQ_PUSH``. A push to
-a full queue is refused with PSLVERR, sets the sticky ``STATUS.DQ_ERROR`` and raises
-``INT_STATUS.DQ_EVENT``. ``CMD.DQ_FLUSH`` empties the queue and leaves the active segment
-ramping. When a flush and an activation fall on the same edge, the head activates and
-the rest of the queue is emptied. Firmware pushes segments in order of start block, and
-the queue applies them in the order pushed.
+Segments are written to the staging registers and pushed with ``CMD.DQ_PUSH``. A push to a
+full queue without a flush in the same write is refused with PSLVERR, sets the sticky
+``STATUS.DQ_ERROR`` and raises ``INT_STATUS.DQ_EVENT``. ``CMD.DQ_FLUSH`` empties the queue
+and leaves the active segment ramping. When a flush and an activation fall on the same
+edge, the head activates and the rest of the queue is emptied. Firmware pushes segments in
+order of start block, and the queue applies them in the order pushed.
 
 lcr_nco_rot
 -----------
@@ -354,8 +354,12 @@ whose update is never written, and clears the carried step.
 The FLL holds its sums, its window position and f_fll in holdover. An update that falls
 due while the state is not FLL is discarded, and a new window starts on the return. A
 pending hand-off request is kept through holdover. Every entry to FLL restarts it with
-the first window and a zero hand-off count, drops a pending request and keeps f_fll. With
-``LOOP_CFG.FLL_DISABLE`` set the FLL never runs and f_fll stays 0.
+the first window and a zero hand-off count, drops a pending request and keeps f_fll.
+
+``LOOP_CFG.FLL_DISABLE`` picks the state that AGC and the reacquire causes lead to,
+PLL_ACQ in place of FLL. An FLL that is already running when the bit is committed, or one
+that HOLDOVER returns to, runs on and hands off as usual. With the bit set from IDLE on,
+the FLL never runs and f_fll stays 0.
 
 Loop figures from the double-precision model
 --------------------------------------------
@@ -439,8 +443,9 @@ HOLDOVER   fade end: back to the state it came from
 
 Rules, in order of priority in one step:
 
-1. ENABLE clear moves every state to IDLE. It clears nu, f_fll, the FLL, the lock
-   detector, the fade reference and the stale flag.
+1. ENABLE clear moves every state to IDLE. The step clears nu and the stale flag, and
+   lcr_fll clears f_fll and the FLL at the next edge, when it sees IDLE. The lock
+   detector and the fade reference are cleared as well.
 2. In HOLDOVER, when holdover has lasted ``HOLD_LIMIT`` slots, the state moves to AGC as
    the fade rules describe.
 3. A reacquire cause in FLL, PLL_ACQ or TRACK moves to FLL (restarting it when already
@@ -469,7 +474,8 @@ takes the settled flag as clear.
 
 A REACQUIRE command or a gap slot in HOLDOVER marks the return as an entry: the return
 then goes to FLL with ``pll_fll_restart`` (or to PLL_ACQ with the lock clear when the FLL
-is disabled), as any other reacquire would.
+is disabled), as any other reacquire would. When the fade ends in that same step, the
+state goes at once to FLL (PLL_ACQ with the FLL disabled) as such an entry.
 
 The hand-off acknowledge (``pll_handoff_ack``) is the one signal between units that is
 not a register. It is formed from registers in lcr_pll in the step that takes the
@@ -484,26 +490,28 @@ slow fade closely enough that its error never reaches the depth. All levels are 
 power units with 10 fraction bits (``16 L`` for a value of L):
 
 * short average ``FA <= FA + ((16 L - FA) >>> FADE_AVG_SH)`` on every valid slot;
-* reference ``REF``, taken as ``REF <= FA`` when the AGC settled flag rises while no
-  reference is valid and when the lock flag rises, and otherwise following
-  ``REF <= REF + ((FA - REF) >>> FADE_REF_SH)`` on valid slots outside a fade;
+* reference ``REF`` with 15 more fraction bits, taken as ``REF <= FA 2^15`` when the AGC
+  settled flag rises while no reference is valid and when the lock flag rises, and
+  otherwise following ``REF <= REF + ((FA 2^15 - REF) >>> FADE_REF_SH)`` on valid slots
+  outside a fade;
 * the reference is valid from the first time it is taken until the state is IDLE or the
   AGC restart arrives, and the detector acts only while it is valid;
-* a fade starts when ``FA < REF - 16 DEPTH`` and ends after ``FADE_EXIT_N`` consecutive
-  valid slots with ``FA > REF - 16 (DEPTH - HYST)``.
+* a fade starts when ``FA < (REF >>> 15) - 16 DEPTH`` and ends after ``FADE_EXIT_N``
+  consecutive valid slots with ``FA > (REF >>> 15) - 16 (DEPTH - HYST)``.
 
-FA and REF are 18 bits signed. At an edge with a valid slot the new FA is formed first,
-a take sets REF to that new FA, the slow tracking also uses the new FA, and the fade
-compares use the new FA against REF as it was before the edge and the reference-valid
+FA is 18 bits signed and REF 33 bits signed. REF needs the extra fraction bits because a
+step floored at FA's resolution falls by one LSB in every slot with FA < REF, and the
+reference would follow a slow fade down. At an edge with a valid slot the new FA is formed
+first, a take sets REF from that new FA, the slow tracking also uses the new FA, and the
+fade compares use the new FA against REF as it was before the edge and the reference-valid
 flag as it was before the edge. A take happens at the edge where the settled register
 rises while no reference is valid and at an edge that sees the lock-gained pulse of
 lcr_decide. The settled flag can fall and rise again in the middle of a slow fade, so a
 settle with a valid reference must not take it again, or the reference would follow the
-fade down and the fade would never be seen. The rising and falling edges of the fade
-flag are one-clock events (``agc_fade_start``, ``agc_fade_end``). The AGC restart clears
-the fade flag without a fade-end event. DEPTH and
-HYST are in the 6-fraction-bit units of ``AGC_TARGET``, so 6 dB (a factor of 4 in power)
-is a depth of 128.
+fade down and the fade would never be seen. The rising and falling edges of the fade flag
+are one-clock events (``agc_fade_start``, ``agc_fade_end``). The AGC restart clears the
+fade flag without a fade-end event. DEPTH and HYST are in the 6-fraction-bit units of
+``AGC_TARGET``, so 6 dB (a factor of 4 in power) is a depth of 128.
 
 The rules above are written as if the detector stepped at edge 4 beside the gain loop.
 It steps one clock later, at edge 5, on registers of everything it would have taken at
@@ -540,7 +548,8 @@ the fade, the reference and the AGC's settled counter, so the AGC settles on the
 level, takes the reference again and the sequencer moves on to FLL with the frequency
 kept. The FLL's
 coherence gate keeps it from acting on noise. The limit never starts the FLL while the
-fade is still held. STALE clears when lock is gained.
+fade is still held. STALE clears at any sequencer step in PLL_ACQ or TRACK that sees the
+lock flag set, valid slot or not.
 
 The relock after the holdover limit is paced by the FLL hand-off. The FLL starts again
 from the frequency that holdover kept and hands off once HANDOFF_N (2) estimates in a row
