@@ -176,9 +176,9 @@ address     register               access  S     reset         fields
 0x02C       KP_TRK                 RW      S     0x000D0A0A    [11:0] MANT, [20:16] EXP
 0x030       KI_TRK                 RW      S     0x00120DB5    [11:0] MANT, [20:16] EXP
 0x034       COMP                   RW      S     0x00000099    [9:0] COMP_M
-0x038       GEAR_DWELL             RW      S     0x00000400    [15:0] locked slots before TRACK
+0x038       GEAR_DWELL             RW      S     0x00000400    [15:0] locked slots before TRACK, 0 acts as 1
 0x03C       ACQ_TIMEOUT            RW      S     0             [23:0] slots, 0 disables
-0x040       UNLOCK_N               RW      S     0x00000100    [15:0] unlocked slots before reacquiring
+0x040       UNLOCK_N               RW      S     0x00000100    [15:0] unlocked slots before reacquiring, 0 acts as 1
 0x044       AGC_TARGET             RW      S     0x00000440    [11:0] log2 block power, 6 fraction bits
 0x048       AGC_LOOP               RW      S     0x00403062    [3:0] MU_ACQ, [7:4] MU_TRK, [15:8] TOL, [31:16] SETTLE_N
 0x04C       LOCK_CFG               RW      S     0x00408038    [3:0] LOCK_SH, [7:4] SLIP_SH, [15:8] LOCK_ON, [23:16] LOCK_OFF
@@ -267,7 +267,7 @@ bits     name            meaning
 =======  ==============  ================================================
 [2:0]    STATE           sequencer state (0 IDLE, 1 AGC, 2 FLL, 3 PLL_ACQ, 4 TRACK, 5 HOLDOVER)
 3        LOCKED          lock flag
-4        GEAR_TRK        the last loop step used the tracking gains
+4        GEAR_TRK        the last sequencer step used the tracking gains
 5        AGC_SETTLED     AGC settled flag
 6        COMMIT_BUSY     a commit is in flight
 7        RUNNING         the input stream runs
@@ -280,6 +280,11 @@ bits     name            meaning
 [17:14]  DQ_COUNT        segments in the Doppler queue
 18       DQ_ERROR        sticky: a push was refused
 =======  ==============  ================================================
+
+GEAR_TRK shows the gains of the last sequencer step, valid slot or not, in every state.
+It is 1 for GEAR 2, and for GEAR 0 or 3 when the state before that step was TRACK. So it
+reads 1 in FLL with GEAR 2, and with the automatic gear 0 in HOLDOVER except in the
+first clock after a fade in TRACK.
 
 INT_STATUS and INT_ENABLE bits: 0 LOCK_GAINED, 1 LOCK_LOST, 2 FADE_START, 3 FADE_END,
 4 MISSING, 5 OVERFLOW, 6 DQ_EVENT, 7 PPS, 8 COMMIT_DONE, 9 SLIP.
@@ -432,10 +437,11 @@ block index of a beat is the counter value in the cycle when the beat is on ``s_
 PPS
 ---
 
-``pps`` passes a two-flop synchronizer. When PPS rises, the capture register takes the
-block counter value of the cycle two clocks after the first cycle in which ``pps`` is
-high at a clock edge, and ``INT_STATUS.PPS`` is raised. A capture is taken only on a
-rising edge.
+``pps`` passes a two-flop synchronizer. For ``pps`` first sampled high at edge x, the
+capture register holds the block counter value of the cycle between edges x + 1 and
+x + 2, loaded at edge x + 2, and ``INT_STATUS.PPS`` is set at edge x + 3. A capture is
+taken only on a rising edge. A ``pps`` that is high when reset ends counts as a rising
+edge, because the synchronizer leaves reset at 0.
 
 Doppler segments
 ----------------
@@ -453,8 +459,9 @@ A push to a full queue is refused: the write completes with ``pslverr``, has no 
 effect, sets ``STATUS.DQ_ERROR`` until ``CMD.ERR_CLEAR`` and raises
 ``INT_STATUS.DQ_EVENT``, both at the edge that completes the write. The queue counts as
 full when ``STATUS.DQ_FULL`` reads 1 in the access cycle, so a head applied at the
-completing edge does not make room for that push. ``CMD.DQ_FLUSH`` empties the queue and leaves the active segment
-ramping. A write with both DQ_FLUSH and DQ_PUSH flushes first and then pushes. Neither
+completing edge does not make room for that push. ``CMD.DQ_FLUSH`` empties the queue and
+leaves the active segment ramping. A write with both DQ_FLUSH and DQ_PUSH flushes first
+and then pushes, so the flush does make room and such a write is never refused. Neither
 the queue nor f_eph is affected by ENABLE, REACQUIRE or a commit.
 
 Requests that meet
@@ -470,7 +477,7 @@ CNT_CLEAR in the cycle a counter increments                 the counter reads 0 
 ENABLE cleared with a commit in flight                      the commit completes, the loop goes to IDLE
 OVF_CLEAR in the cycle of a new overflow                    the flag stays set
 REACQUIRE and ENABLE cleared in one block                   ENABLE wins, the state is IDLE
-PUSH to a full queue                                        refused with pslverr, DQ_ERROR and DQ_EVENT
+PUSH without FLUSH to a full queue                          refused with pslverr, DQ_ERROR and DQ_EVENT
 FLUSH in the block where the head is applied                the head is applied, the rest is emptied
 a segment start and a COMMIT's block B in one block         both act from that block on
 a segment start and a gear shift in one block               both act, independently
