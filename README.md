@@ -289,9 +289,9 @@ known, with its reason. None of them corrupts data or hangs a block.
   runs at 32 lanes only.
 - The output buffer's recovery after an s-clock stall takes s + 1 clocks rather than s,
   because a single beat on show under backpressure must stay alone until it is taken.
-- The Doppler-queue proof assumes that no push reaches a full queue, because the
-  register block refuses it. The queue's own handling of such a push is covered by the
-  `doppler` test only.
+- The Doppler-queue proof assumes that no push without a flush reaches a full queue,
+  because the register block refuses it. The queue's own handling of such a push is
+  covered by the `doppler` test only.
 - At low Es/N0 a deep signal fade moves the total input power much less than the fade
   itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
   that figure. The reset depth is 4 dB.
