@@ -160,13 +160,16 @@ module lfe_timing_checker (
     (in_loop && !(tim_valid_s6 && lvl_fade)) ##1 armed |-> !in_hold);
 
   a_hold_until_fade_end: assert property (@(posedge clk) disable iff (!rst_n)
-    (in_hold && csr_enable && !(tim_valid_s6 && !lvl_fade)) ##1 armed |-> in_hold || seq_hold_limit);
+    (in_hold && csr_enable && !(tim_valid_s6 && !lvl_fade)) ##1 armed |->
+      in_hold || (in_idle && seq_hold_limit));
 
   a_resume_track: assert property (@(posedge clk) disable iff (!rst_n)
     (in_hold && !held_from_track) ##1 armed |-> !in_track);
 
+  // The holdover limit restarts through IDLE whether the beat is there or not.
   a_missing_beat: assert property (@(posedge clk) disable iff (!rst_n)
-    (csr_enable && !csr_reacquire && !tim_valid_s6 && !in_idle) ##1 armed |-> $stable(seq_state));
+    (csr_enable && !csr_reacquire && !tim_valid_s6 && !in_idle) ##1 armed |->
+      $stable(seq_state) || ($past(in_hold) && in_idle && seq_hold_limit));
 
   // sequencer outputs
   a_hold_flag: assert property (@(posedge clk) disable iff (!rst_n)
