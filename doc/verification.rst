@@ -518,6 +518,16 @@ collide   three passes of one stimulus from reset: a fade alone       requests t
           ENABLE clear in HOLDOVER goes to IDLE with STALE and the
           gate clear, and a commit with ENABLE cleared still
           completes and applies
+holdgap   a lasting 20 dB drop in T_ACQ at 20 dB with TLOCK_CFG       sequencer
+          0x0003040A and HOLD_CFG at 3, where ``s_axis_tvalid``
+          falls for good 2, 3 or 4 clocks before the fade flag
+          rises, and once without the gap. HOLDOVER follows the
+          flag by one clock, IDLE comes at exactly the 4th step in
+          HOLDOVER, whose beat is missing, with HOLD_LIMIT and a
+          gate clear, and LEVEL at the next step with the fade,
+          settled and lock flags clear. Without beats LEVEL and the
+          code then hold for 200 clocks, every missing beat is
+          counted and STALE and FADE_END are never set
 sop       DUAL from [[1, j], [j, 1]] / sqrt(2) separates the two      F1, 4 (decoding
           tributaries; firmware then copies the X row into the Y      only)
           row through FROZEN, and with DUAL resumed the monitor
@@ -561,9 +571,9 @@ regs      register walk (RW fields, read-only writes refused, tap     registers
 ========  ==========================================================  ==================
 
 The reduced builds run part of the suite against the model at 8 lanes (``smoke``,
-``xinit``, an acquire run, ``latency``, ``fade``, ``maxstep``, ``reset``, ``regs`` and
-``settings``) and at 4 lanes (``smoke``, ``xinit``, ``missing``, ``skew``, ``maxstep``,
-``regs`` and ``settings``), with
+``xinit``, an acquire run, ``latency``, ``fade``, ``maxstep``, ``reset``, ``regs``,
+``settings`` and ``holdgap``) and at 4 lanes (``smoke``, ``xinit``, ``missing``, ``skew``,
+``maxstep``, ``regs``, ``settings`` and ``holdgap``), with
 the same bounds. The testbench scales ``DF_MHZ`` by N / 32, so that an offset keeps its
 share of fs/4. ``lanes8_acquire_single_33`` gives -266.7, which is -66.7 MHz at 8 lanes.
 

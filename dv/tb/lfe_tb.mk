@@ -47,17 +47,17 @@ LFE_TB_COMMAND = $(if $(XINIT),\
 #   maxstep: no code move beyond MAX_STEP and wraps within a factor of two of the offset's;
 #   clip: the clip counters equal the clipped codes of the delivered beats, and with taps
 #     of exactly 3 the saturation counters equal the output components at the rails;
-#   missing, fade, lockloss, collide, regs, commits: directed, exact to the clock where the
-#     interface fixes it;
+#   missing, fade, lockloss, collide, holdgap, regs, commits: directed, exact to the clock
+#     where the interface fixes it;
 #   settings: monitor, convergence flag, modes and steps changed under traffic, each change
 #     seen to take effect, with the model compare on every clock (the test fails without it);
 #   sep_dual_3 and rho_dual_2 are smoke runs with MU_SEP 4 and SEP_SH 5, and with RHO_ON at
 #     180/256, where the flag waits for the rho averages rather than the hold-off.
 LFE_TB_TESTS := smoke_single_1 smoke_dual_2 xinit_3 acquire_single_4 acquire_dual_5 \
   acquire_dual_6 acquire_single_17 latency_1 missing_1 skew_1 clip_1 fade_1 lockloss_1 \
-  enable_1 collide_1 sop_dual_1 sop_single_2 maxstep1_1 maxstep2_2 maxstep3_3 frozen_1 modes_1 \
-  commits_1 reset_1 regs_1 low_single_11 low_dual_10 long_single_7 long_dual_8 settings_1 \
-  sep_dual_3 rho_dual_2
+  enable_1 collide_1 holdgap_1 sop_dual_1 sop_single_2 maxstep1_1 maxstep2_2 maxstep3_3 \
+  frozen_1 modes_1 commits_1 reset_1 regs_1 low_single_11 low_dual_10 long_single_7 \
+  long_dual_8 settings_1 sep_dual_3 rho_dual_2
 LFE_TB_RUN_smoke_single_1 := TEST=smoke SEED=1 MODE=single NBLK=16384
 LFE_TB_RUN_smoke_dual_2 := TEST=smoke SEED=2 MODE=dual NBLK=16384
 LFE_TB_RUN_xinit_3 := TEST=smoke SEED=3 MODE=dual NBLK=2048 XINIT=1
@@ -73,6 +73,7 @@ LFE_TB_RUN_fade_1 := TEST=fade SEED=1 PPM=100
 LFE_TB_RUN_lockloss_1 := TEST=lockloss SEED=1 PPM=-100
 LFE_TB_RUN_enable_1 := TEST=enable SEED=1 NBLK=2048
 LFE_TB_RUN_collide_1 := TEST=collide SEED=1
+LFE_TB_RUN_holdgap_1 := TEST=holdgap SEED=1
 LFE_TB_RUN_sop_dual_1 := TEST=sop SEED=1 MODE=dual PPM=100 DF_MHZ=200
 LFE_TB_RUN_sop_single_2 := TEST=sop SEED=2 MODE=single PPM=-50
 LFE_TB_RUN_maxstep1_1 := TEST=maxstep SEED=1 MAX_STEP=1 PPM=100
@@ -96,7 +97,7 @@ LFE_TB_TESTS_SMALL := lanes8_smoke_dual_1 lanes8_xinit_2 lanes8_acquire_single_3
   lanes8_latency_1 lanes8_fade_1 \
   lanes8_maxstep1_1 lanes8_reset_1 lanes8_regs_1 lanes4_smoke_single_1 lanes4_smoke_dual_2 \
   lanes4_xinit_3 lanes4_missing_1 lanes4_skew_2 lanes4_maxstep3_1 lanes4_regs_1 \
-  lanes8_settings_2 lanes4_settings_3
+  lanes8_settings_2 lanes4_settings_3 lanes8_holdgap_1 lanes4_holdgap_1
 LFE_TB_RUN_lanes8_smoke_dual_1 := TEST=smoke SEED=1 MODE=dual LANES=8
 LFE_TB_RUN_lanes8_xinit_2 := TEST=smoke SEED=2 MODE=single NBLK=2048 XINIT=1 LANES=8
 LFE_TB_RUN_lanes8_acquire_single_33 := TEST=smoke SEED=33 MODE=single PPM=75 DF_MHZ=-266.7 NBLK=2048 LANES=8
@@ -114,6 +115,8 @@ LFE_TB_RUN_lanes4_maxstep3_1 := TEST=maxstep SEED=1 MAX_STEP=3 PPM=100 LANES=4
 LFE_TB_RUN_lanes4_regs_1 := TEST=regs SEED=1 LANES=4
 LFE_TB_RUN_lanes8_settings_2 := TEST=settings SEED=2 LANES=8
 LFE_TB_RUN_lanes4_settings_3 := TEST=settings SEED=3 LANES=4
+LFE_TB_RUN_lanes8_holdgap_1 := TEST=holdgap SEED=1 LANES=8
+LFE_TB_RUN_lanes4_holdgap_1 := TEST=holdgap SEED=1 LANES=4
 
 # Runs that fail today and stay in the suite, each with its reason. lfe-test-top reports
 # them apart and fails if one of them passes, so the list is kept current. None fails at

@@ -137,7 +137,7 @@ module lfe_tb;
   int synth_latency = 8;
   longint blocks = 4096;
   bit nomodel;
-  bit ppm_given, mode_given;
+  bit ppm_given, mode_given, esn0_given;
 
   // CMA_CFG and CONV_CFG as every test programs them, the reset values unless overridden
   bit [31:0] cma_cfg = LFE_RST_CMA_CFG;
@@ -146,7 +146,7 @@ module lfe_tb;
   initial begin
     void'($value$plusargs("TEST=%s", test_name));
     void'($value$plusargs("SEED=%d", seed));
-    void'($value$plusargs("ESN0_DB=%f", esn0_db));
+    esn0_given = $value$plusargs("ESN0_DB=%f", esn0_db);
     ppm_given = $value$plusargs("PPM=%f", ppm);
     void'($value$plusargs("DF_MHZ=%f", df_mhz));
     void'($value$plusargs("MAX_STEP=%d", max_step));
@@ -474,6 +474,7 @@ module lfe_tb;
       "lockloss": test_lockloss();
       "enable": test_enable();
       "collide": test_collide();
+      "holdgap": test_holdgap();
       "sop": test_sop();
       "maxstep": test_maxstep();
       "frozen": test_frozen();

@@ -431,3 +431,208 @@
     figures = $sformatf("fade start seen at cycle %0d of the pass, REACQUIRE in that step, in HOLDOVER, ENABLE clear in HOLDOVER and during a commit",
                         hold_at);
   endtask
+
+  // Holdover limit in a missing beat
+
+  // A lasting 20 dB drop in T_ACQ with the stream stopping for good a few clocks before the
+  // fade flag rises, so that the step in which the holdover limit acts has no beat. Each
+  // pass runs the same stimulus from reset, and a first pass without a gap finds the clock
+  // at which the flag rises. The gap cannot move that clock, because the flag comes from a
+  // block some clocks ahead of the gap.
+  localparam int HOLDGAP_HOLD = 3;
+  localparam bit [31:0] HOLDGAP_TLOCK_CFG = 32'h0003_040A;
+  localparam real HOLDGAP_DROP_DB = 20.0;
+
+  // what the sequencer does from the fade on, seen at the sample point
+  bit holdgap_watch;
+  longint holdgap_rise;
+  longint holdgap_gap;
+  int holdgap_last;
+  int holdgap_states[$];
+  longint holdgap_cycles[$];
+  bit holdgap_restarted;
+  bit holdgap_step_valid;
+  logic holdgap_limit_pulse, holdgap_clear_pulse;
+  logic holdgap_fade_after, holdgap_settled_after, holdgap_locked_after, holdgap_gate_after;
+  logic [6:0] holdgap_code;
+  int holdgap_code_moves;
+
+  always @(posedge clk) begin
+    int state;
+    #(SAMPLE_DELAY);
+    if (holdgap_watch) begin
+      state = int'(dut.u_timing.seq_state);
+      if (holdgap_rise < 0 && dut.u_level.lvl_fade === 1'b1) holdgap_rise = cycle;
+      if (holdgap_gap < 0 && s_axis_tvalid !== 1'b1) holdgap_gap = cycle;
+      if (holdgap_restarted && (state == int'(LFE_ST_IDLE) || state == int'(LFE_ST_LEVEL)) &&
+          phase_code !== holdgap_code)
+        holdgap_code_moves++;
+      if (state != holdgap_last) begin
+        holdgap_states.push_back(state);
+        holdgap_cycles.push_back(cycle);
+
+        // the step that entered IDLE is that of the beat LFE_EDGE_CODE clocks earlier
+        if (state == int'(LFE_ST_IDLE) && !holdgap_restarted) begin
+          holdgap_restarted = 1'b1;
+          holdgap_code = phase_code;
+          holdgap_limit_pulse = dut.u_timing.seq_hold_limit;
+          holdgap_clear_pulse = dut.u_timing.seq_gate_clear;
+          holdgap_step_valid = input_valid[(cycle - LFE_EDGE_CODE) % HISTORY];
+        end
+        if (state == int'(LFE_ST_LEVEL) && holdgap_last == int'(LFE_ST_IDLE)) begin
+          holdgap_fade_after = dut.u_level.lvl_fade;
+          holdgap_settled_after = dut.u_level.lvl_settled;
+          holdgap_locked_after = dut.u_timing.tim_locked;
+          holdgap_gate_after = dut.u_cma.cma_gate_open;
+        end
+        holdgap_last = state;
+      end
+    end
+  end
+
+  // lead 0 runs without a gap and returns the clock of the flag, counted from the stream
+  // start; otherwise s_axis_tvalid falls lead clocks ahead of that clock
+  task automatic holdgap_pass(input int lead, inout longint rise_offset);
+    longint base, target, waited;
+    bit [31:0] status, value;
+    string pass = lead == 0 ? "no gap" : $sformatf("gap %0d clocks ahead", lead);
+    string expected, observed;
+    localparam bit [31:0] EVENTS = 32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_FADE_END |
+                                   32'h1 << LFE_INT_HOLD_LIMIT | 32'h1 << LFE_INT_MISSING;
+
+    power_on_reset();
+    write(LFE_REG_TLOCK_CFG, HOLDGAP_TLOCK_CFG);
+    write(LFE_REG_HOLD_CFG, HOLDGAP_HOLD);
+    configure(int'(LFE_MODE_SINGLE));
+    open_stream(1'b0);
+    base = cycle;
+    scoreboard.clear();
+    enable_block();
+    wait_state(LFE_ST_T_ACQ, 20000, $sformatf("%s: T_ACQ", pass));
+
+    holdgap_rise = -1;
+    holdgap_gap = -1;
+    holdgap_states = {};
+    holdgap_cycles = {};
+    holdgap_last = dut_state();
+    holdgap_restarted = 1'b0;
+    holdgap_code_moves = 0;
+    holdgap_watch = 1'b1;
+    stale_cycles = 0;
+    count_stale = 1'b1;
+    add_fade(lfe_tb_stream_clocks(stream) + 20, HOLDGAP_DROP_DB, 64'h0000_7FFF_FFFF_FFFF);
+
+    // a source knob set in cycle c acts on the beat of cycle c + 1
+    if (lead == 0) begin
+      waited = 0;
+      while (holdgap_rise < 0) begin
+        tick();
+        if (++waited > 2000) begin
+          check(0, $sformatf("%s: no fade flag within 2000 clocks of the drop", pass));
+          finish_test();
+        end
+      end
+      rise_offset = holdgap_rise - base;
+    end else begin
+      target = base + rise_offset - lead;
+      if (cycle >= target - 1) begin
+        check(0, $sformatf("%s: T_ACQ only at cycle %0d of the pass, the gap is due at %0d",
+                           pass, cycle - base, target - base));
+        finish_test();
+      end
+      while (cycle < target - 1) tick();
+      source.running = 1'b0;
+    end
+
+    waited = 0;
+    while (!holdgap_restarted || dut_state() != int'(LFE_ST_LEVEL)) begin
+      tick();
+      if (++waited > 400) begin
+        check(0, $sformatf("%s: no restart through IDLE to LEVEL within 400 clocks (state %s)",
+                           pass, state_name(dut_state())));
+        finish_test();
+      end
+    end
+    tick(8);
+
+    // the stimulus itself
+    check(holdgap_rise - base == rise_offset,
+          $sformatf("%s: fade flag at cycle %0d of the pass, %0d without the gap", pass,
+                    holdgap_rise - base, rise_offset));
+    if (lead > 0)
+      check(holdgap_gap == holdgap_rise - lead,
+            $sformatf("%s: first missing beat %0d clocks ahead of the fade flag", pass,
+                      holdgap_rise - holdgap_gap));
+    check(holdgap_step_valid == (lead == 0),
+          $sformatf("%s: the step that entered IDLE had %s beat", pass,
+                    holdgap_step_valid ? "a" : "no"));
+
+    // HOLDOVER at the first valid step that sees the flag, IDLE at the HOLD + 1-th step
+    // in it and LEVEL at the next
+    expected = $sformatf("HOLDOVER at +1, IDLE at +%0d, LEVEL at +%0d", HOLDGAP_HOLD + 2,
+                         HOLDGAP_HOLD + 3);
+    observed = "";
+    for (int k = 0; k < holdgap_states.size() && k < 3; k++)
+      observed = {observed, k > 0 ? ", " : "", $sformatf("%s at +%0d",
+                  state_name(holdgap_states[k]), holdgap_cycles[k] - holdgap_rise)};
+    check(observed == expected, $sformatf("%s: after the fade flag %s, expected %s", pass,
+                                          observed, expected));
+    $display("%s: after the fade flag at cycle %0d of the pass (%0d in all), %s", pass,
+             rise_offset, holdgap_rise, observed);
+    check(holdgap_limit_pulse === 1'b1 && holdgap_clear_pulse === 1'b1,
+          $sformatf("%s: seq_hold_limit %b and seq_gate_clear %b with the entry to IDLE", pass,
+                    holdgap_limit_pulse, holdgap_clear_pulse));
+    check(holdgap_fade_after === 1'b0 && holdgap_settled_after === 1'b0 &&
+          holdgap_locked_after === 1'b0 && holdgap_gate_after === 1'b0,
+          $sformatf("%s: fade %b, settled %b, locked %b and gate %b with the entry to LEVEL",
+                    pass, holdgap_fade_after, holdgap_settled_after, holdgap_locked_after,
+                    holdgap_gate_after));
+
+    // With beats in LEVEL the lock averages start again from 0, and the flag may rise
+    // after a single block, so T_LOCKED is looked at only without beats.
+    read_status(status);
+    check(status_state(status) == int'(LFE_ST_LEVEL) &&
+          !(status[LFE_STATUS_T_LOCKED] && lead > 0) && !status[LFE_STATUS_GATE_OPEN] && !status[LFE_STATUS_LEVEL_SETTLED] &&
+          !status[LFE_STATUS_FADE] && !status[LFE_STATUS_STALE] && status[LFE_STATUS_RUNNING],
+          $sformatf("%s: STATUS 0x%08h after the restart", pass, status));
+    expect_interrupts(32'h1 << LFE_INT_FADE_START | 32'h1 << LFE_INT_HOLD_LIMIT |
+                      32'(lead > 0) << LFE_INT_MISSING, EVENTS, pass);
+    check(irq === 1'b1, $sformatf("%s: irq low with every event enabled", pass));
+    expect_counter(LFE_REG_CNT_FADE, 1, $sformatf("%s: CNT_FADE", pass));
+
+    // without beats LEVEL holds and so does the code
+    if (lead > 0) begin
+      tick(200);
+      expect_state(LFE_ST_LEVEL, $sformatf("%s: 200 clocks after the restart", pass));
+      check(holdgap_states.size() == 3,
+            $sformatf("%s: %0d state changes after the fade flag, expected 3", pass,
+                      holdgap_states.size()));
+      read(LFE_REG_CNT_MISSING, value);
+      check(value == apb.done_cycle - 2 - holdgap_gap,
+            $sformatf("%s: CNT_MISSING %0d, expected %0d", pass, value,
+                      apb.done_cycle - 2 - holdgap_gap));
+    end
+    check(holdgap_code_moves == 0,
+          $sformatf("%s: phase_code left %0d in %0d clocks of IDLE and LEVEL", pass,
+                    holdgap_code, holdgap_code_moves));
+    check(scoreboard.beats[0] == 0 && scoreboard.beats[1] == 0,
+          $sformatf("%s: %0d X and %0d Y beats valid without T_TRACK", pass,
+                    scoreboard.beats[0], scoreboard.beats[1]));
+    check(stale_cycles == 0, $sformatf("%s: seq_stale set in %0d cycles", pass, stale_cycles));
+
+    holdgap_watch = 1'b0;
+    count_stale = 1'b0;
+    stream = null;
+    source.running = 1'b0;
+  endtask
+
+  task automatic test_holdgap();
+    longint rise_offset;
+
+    if (!esn0_given) esn0_db = 20.0;
+    watchdog = 100000;
+    holdgap_pass(0, rise_offset);
+    for (int lead = 2; lead <= 4; lead++) holdgap_pass(lead, rise_offset);
+    figures = $sformatf("fade flag at cycle %0d of each pass, IDLE at the %0dth step in HOLDOVER and LEVEL held without beats, with the stream stopping 2, 3 and 4 clocks ahead of the flag",
+                        rise_offset, HOLDGAP_HOLD + 1);
+  endtask
