@@ -14,6 +14,12 @@ sim_run = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2) --top
 # $(call sim_define,name,value), a text macro for sim_run's extra words
 sim_define = +define+$(1)=$(2)
 
+# The simulator's own lines in a log, as Python regular expressions: an error (a failed
+# assertion, $error or a fault in C code) and the start of the line of a $fatal, whose
+# message follows it.
+SIM_ERROR_LINE := ^(ERROR: |poppy: )
+SIM_FATAL_LINE := ^FATAL: \S+:
+
 # $(call sim_run_xinit,filelist,c_sources,top,seed,dut_module,extra_words)
 sim_run_xinit = $(SIMULATOR) sim --timescale 1ns/1ps -I rtl/include -f $(1) $(2) --top $(3) --seed $(4) \
   --two-state=random:$(4) --two-state-module $(5) $(6)
