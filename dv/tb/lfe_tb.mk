@@ -118,9 +118,10 @@ LFE_TB_RUN_lanes4_settings_3 := TEST=settings SEED=3 LANES=4
 LFE_TB_RUN_lanes8_holdgap_1 := TEST=holdgap SEED=1 LANES=8
 LFE_TB_RUN_lanes4_holdgap_1 := TEST=holdgap SEED=1 LANES=4
 
-# Runs that fail today and stay in the suite, each with its reason. lfe-test-top reports
-# them apart and fails if one of them passes, so the list is kept current. None fails at
-# present.
+# Runs that fail today and stay in the suite, each with its reason and its first FAIL line
+# in LFE_TB_KNOWN_LINE_<run>. lfe-test-top counts a listed run as a known failure only
+# when it ends on exactly that line, by the rule of known_failure in tb.mk, and fails it
+# otherwise, a pass included, so the list is kept current. None fails at present.
 LFE_TB_KNOWN_FAIL :=
 
 LFE_TB_JOBS ?= $(shell nproc)
@@ -150,9 +151,12 @@ lfe-test-top:
 	  else fail=$$((fail + 1)); echo "FAILED $(run): $(LFE_TB_RUN_$(run))"; \
 	    sed 's/^/  /' $(LFE_TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
 	$(foreach run,$(filter $(LFE_TB_KNOWN_FAIL),$(LFE_TB_CI_RUNS)),\
-	  if [ "$$(cat $(LFE_TB_CI_DIR)/$(run).status 2>/dev/null)" = pass ]; then fail=$$((fail + 1)); \
+	  result=$$(cat $(LFE_TB_CI_DIR)/$(run).status 2>/dev/null); \
+	  if [ "$$result" = pass ]; then fail=$$((fail + 1)); \
 	    echo "PASSED $(run), listed as a known failure: take it off LFE_TB_KNOWN_FAIL"; \
-	  else known=$$((known + 1)); echo "known failure $(run): $(LFE_TB_RUN_$(run))"; \
+	  else \
+	    if [ "$$result" = known ]; then known=$$((known + 1)); echo "known failure $(run): $(LFE_TB_RUN_$(run))"; \
+	    else fail=$$((fail + 1)); echo "FAILED $(run), not as listed in LFE_TB_KNOWN_FAIL: $(LFE_TB_RUN_$(run))"; fi; \
 	    sed 's/^/  /' $(LFE_TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
 	echo "$$known known failures"; \
 	echo "$$pass passed, $$fail failed"; \
@@ -165,7 +169,13 @@ lfe-ci-run-$(1):
 	$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) lfe-sim LFE_TB_NAME=$(1) \
 	  $$(LFE_TB_RUN_$(1)) > $$(LFE_TB_CI_DIR)/$(1).out 2>&1; status=$$$$?; \
 	seconds=$$$$(( $$$$(date +%s) - began )); \
-	if [ $$$$status -eq 0 ]; then echo pass > $$(LFE_TB_CI_DIR)/$(1).status; echo "pass $(1) in $$$$seconds s"; \
-	else echo fail > $$(LFE_TB_CI_DIR)/$(1).status; echo "FAIL $(1) in $$$$seconds s"; fi
+	if [ $$$$status -eq 0 ]; then result=pass; \
+	elif [ -z "$$(filter $(1),$$(LFE_TB_KNOWN_FAIL))" ]; then result=fail; \
+	elif $$(call known_failure,$$(LFE_TB_BUILD)/$(1).log,$$(LFE_TB_KNOWN_LINE_$(1))) \
+	  >> $$(LFE_TB_CI_DIR)/$(1).out; then result=known; \
+	else result=fail; fi; \
+	echo $$$$result > $$(LFE_TB_CI_DIR)/$(1).status; \
+	case $$$$result in pass) echo "pass $(1) in $$$$seconds s" ;; \
+	  known) echo "known failure $(1) in $$$$seconds s" ;; *) echo "FAIL $(1) in $$$$seconds s" ;; esac
 endef
 $(foreach run,$(LFE_TB_CI_RUNS),$(eval $(call lfe_ci_run_rule,$(run))))

@@ -93,11 +93,36 @@ TB_RUN_phasenoise_1 := TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM
 TB_RUN_phasenoise_16 := TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432
 
 # Runs that fail today and stay in the suite, each with a line in the README's known
-# issues. test-top reports them apart, and fails if one of them passes, so the list is
-# kept current. slips_10 misses 2 of its 3 slips and counts 4 that did not happen,
-# phasenoise_1 misses one isolated slip with lock held, and phasenoise_16 counts all of
-# its slips but loses lock 5 times.
+# issues and its first FAIL line below. A listed run is a known failure only when it ends
+# on exactly that line, with no MISMATCH, no error of the simulator or its assertions, no
+# unknown value and no watchdog. Any other end fails test-top, a pass included, so the
+# list is kept current. The known_failure function below holds the rule, for lfe_tb.mk and
+# chain.mk as well.
 TB_KNOWN_FAIL := slips_10 phasenoise_1 phasenoise_16
+
+# slips_10 misses 2 of its 3 slips and counts 4 that did not happen
+TB_KNOWN_LINE_slips_10 := FAIL slips: 1 failed checks, 0 output errors; BLT 0.001 at -10.0 dB \
+  over 1047553 symbols, SLIP_SH 3: carrier slips 2 positive and 1 negative, 3 pi flips in the \
+  decoded bits, block counted 4 and 1 (2 slips missed, 4 extra); lock statistic 0.0741 \
+  (lowest 0.0319), lock lost 0 times, 34234 cycles equal to the model
+# phasenoise_1 misses one isolated slip with lock held
+TB_KNOWN_LINE_phasenoise_1 := FAIL phasenoise: 1 failed checks, 0 output errors; BLT 0.001 at \
+  -5.0 dB over 16776193 symbols, linewidth 129.0 kHz, SLIP_SH 3: carrier slips 6 positive and \
+  10 negative (0 within 32 blocks of another), 16 pi flips in the decoded bits (0 without a \
+  slip), block counted 6 and 9: 15 matched, 1 missed (1 with lock held), 0 merged, 0 extra; \
+  lock statistic 0.1817 (lowest 0.0815), lock lost 0 times, 525688 cycles equal to the model
+# phasenoise_16 counts all of its slips but loses lock 5 times
+TB_KNOWN_LINE_phasenoise_16 := FAIL phasenoise: 1 failed checks, 0 output errors; BLT 0.0005 \
+  at -5.0 dB over 33553409 symbols, linewidth 78.0 kHz, SLIP_SH 3: carrier slips 8 positive \
+  and 11 negative (0 within 32 blocks of another), 28 pi flips in the decoded bits (9 without \
+  a slip), block counted 8 and 11: 19 matched, 0 missed (0 with lock held), 0 merged, 0 \
+  extra; lock statistic 0.1906 (lowest 0.0151), lock lost 5 times, 1050914 cycles equal to \
+  the model
+
+# $(call known_failure,log,first_fail_line), true when the log ends on exactly that FAIL
+# line with none of the faults above, and otherwise printing why not
+known_failure = python3 scripts/known_failure.py $(1) '$(2)' --sim-error '$(SIM_ERROR_LINE)' \
+  --sim-fatal '$(SIM_FATAL_LINE)'
 
 # Runs of the 8-lane build, which is the size that goes through layout and netlist
 # simulation, with the bounds above. Offsets are in Hz at 768 MBaud: the pull-in from
@@ -137,8 +162,8 @@ SWEEP_SEEDS := $(shell seq 1 20)
 sweep_offset = $(shell awk 'BEGIN { printf "%.2f", -300 + 600 * ($(1) - 1) / 19 }')
 
 # make test-top runs the CI runs and the sweep's seeds side by side, TB_JOBS at a time,
-# longest first. Each run leaves its log, a .out file with what make sim printed and a
-# .status file holding pass or fail.
+# longest first. Each run leaves its log, named after the run, a .out file with what make
+# sim printed and a .status file holding pass, fail or known.
 TB_JOBS ?= $(shell nproc)
 TB_CI_DIR := $(TB_BUILD)/ci
 TB_CI_RUNS := $(TB_TESTS) $(TB_TESTS_LANES8)
@@ -167,9 +192,12 @@ test-top:
 	  else fail=$$((fail + 1)); echo "FAILED $(run): $(TB_RUN_$(run))"; \
 	    sed 's/^/  /' $(TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
 	$(foreach run,$(filter $(TB_KNOWN_FAIL),$(TB_CI_RUNS)),\
-	  if [ "$$(cat $(TB_CI_DIR)/$(run).status 2>/dev/null)" = pass ]; then fail=$$((fail + 1)); \
+	  result=$$(cat $(TB_CI_DIR)/$(run).status 2>/dev/null); \
+	  if [ "$$result" = pass ]; then fail=$$((fail + 1)); \
 	    echo "PASSED $(run), listed as a known failure: take it off TB_KNOWN_FAIL"; \
-	  else known=$$((known + 1)); echo "known failure $(run): $(TB_RUN_$(run))"; \
+	  else \
+	    if [ "$$result" = known ]; then known=$$((known + 1)); echo "known failure $(run): $(TB_RUN_$(run))"; \
+	    else fail=$$((fail + 1)); echo "FAILED $(run), not as listed in TB_KNOWN_FAIL: $(TB_RUN_$(run))"; fi; \
 	    sed 's/^/  /' $(TB_CI_DIR)/$(run).out 2>/dev/null || echo "  no result"; fi;) \
 	if $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) sweep-summary; then \
 	  pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
@@ -180,10 +208,15 @@ test-top:
 define ci_run_rule
 ci-run-$(1):
 	@mkdir -p $$(TB_CI_DIR)
-	@$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) sim $$(TB_RUN_$(1)) \
-	  > $$(TB_CI_DIR)/$(1).out 2>&1; \
-	if [ $$$$? -eq 0 ]; then echo pass > $$(TB_CI_DIR)/$(1).status; echo "pass $(1)"; \
-	else echo fail > $$(TB_CI_DIR)/$(1).status; echo "FAIL $(1)"; fi
+	@log=$$(TB_BUILD)/$(1).log; out=$$(TB_CI_DIR)/$(1).out; \
+	$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) sim $$(TB_RUN_$(1)) \
+	  TB_LOG=$$$$log > $$$$out 2>&1; status=$$$$?; \
+	if [ $$$$status -eq 0 ]; then result=pass; \
+	elif [ -z "$$(filter $(1),$$(TB_KNOWN_FAIL))" ]; then result=fail; \
+	elif $$(call known_failure,$$$$log,$$(TB_KNOWN_LINE_$(1))) >> $$$$out; then result=known; \
+	else result=fail; fi; \
+	echo $$$$result > $$(TB_CI_DIR)/$(1).status; \
+	case $$$$result in pass) echo "pass $(1)" ;; known) echo "known failure $(1)" ;; *) echo "FAIL $(1)" ;; esac
 endef
 $(foreach run,$(TB_CI_RUNS),$(eval $(call ci_run_rule,$(run))))
 

@@ -49,10 +49,18 @@ CHAIN_CI_chain_dual_3 := TEST=dual SEED=3 LANES=8 DF_MHZ=75
 CHAIN_CI_chain_lowsnr_1 := TEST=lowsnr SEED=1 LANES=8 NSYM=1048576 TLOCK_SH=15
 CHAIN_CI_chain_lowsnr_reset := TEST=lowsnr SEED=1 LANES=8 NSYM=1048576
 
-# Runs that fail today and stay in the suite. chain-test reports them apart, and fails if
-# one of them passes. chain_lowsnr_1 loses the front end's timing lock twice at -5 dB with
-# the 2^15-block average, so the gate closes and looper-CR reacquires on missing beats.
+# Runs that fail today and stay in the suite, each with its first FAIL line. chain-test
+# counts a listed run as a known failure only when it ends on exactly that line, by the
+# rule of known_failure in tb.mk, and fails it otherwise, a pass included.
 CHAIN_KNOWN_FAIL := chain_lowsnr_1
+
+# chain_lowsnr_1 loses the front end's timing lock twice at -5 dB with the 2^15-block
+# average, so the gate closes and looper-CR reacquires on missing beats
+CHAIN_KNOWN_LINE_chain_lowsnr_1 := FAIL lowsnr: 6 failed checks; BLT 0.0005, -5.0 dB, 0.00 MHz, \
+  100 ppm, SINGLE, 1048576 symbols: looper-FE: gate open 56152 blocks after level settling, \
+  state 2, 2 timing lock losses; looper-CR X: lock lost, 0 lock losses, slips counted +0/-0 \
+  against +0/-0 of the carrier, 24420 bit errors in 56943 bits (bound 22185), 28534 against \
+  the other tributary, phase error rms 0.0160 max 0.0593 cycles
 
 # Target 6 at 32 lanes, outside CI: acquisition from either end of the range at 10 dB, and
 # lock at -5 dB over 2^22 symbols. Two runs go at a time.
@@ -84,9 +92,13 @@ chain-test:
 	      echo "PASSED $(run), listed as a known failure: take it off CHAIN_KNOWN_FAIL"; \
 	    else pass=$$((pass + 1)); echo "pass $(run)"; fi; \
 	  else \
-	    if [ -n "$(filter $(run),$(CHAIN_KNOWN_FAIL))" ]; then known=$$((known + 1)); \
-	      echo "known failure $(run): $(CHAIN_CI_$(run))"; \
-	    else fail=$$((fail + 1)); echo "FAILED $(run): $(CHAIN_CI_$(run)), log in $$log"; fi; \
+	    if [ -z "$(filter $(run),$(CHAIN_KNOWN_FAIL))" ]; then fail=$$((fail + 1)); \
+	      echo "FAILED $(run): $(CHAIN_CI_$(run)), log in $$log"; \
+	    elif verdict=$$($(call known_failure,$$log,$(CHAIN_KNOWN_LINE_$(run)))); then \
+	      known=$$((known + 1)); echo "known failure $(run): $(CHAIN_CI_$(run))"; \
+	    else fail=$$((fail + 1)); \
+	      echo "FAILED $(run), not as listed in CHAIN_KNOWN_FAIL: $(CHAIN_CI_$(run)), log in $$log"; \
+	      echo "  $$verdict"; fi; \
 	    grep -E '^(FAIL|ERROR)' $$log | head -n 6 | sed 's/^/  /'; \
 	  fi;) \
 	echo "$$known known failures"; \
