@@ -115,10 +115,16 @@ squared-differential estimator for windows of 2^8 to 2^14 symbols, and the coher
 gate on clean signals and on noise.
 
 A run that fails today stays in the suite. It is named in ``TB_KNOWN_FAIL`` in
-``dv/tb/tb.mk`` and in the README's known issues, ``make test-top`` reports it apart from
-the others, and a listed run that starts to pass fails the suite, so the list cannot go
-stale. The listed runs are those of the slip estimator. In ``slips_10`` at -10 dB, below
-the estimator's range, the block misses 2 of 3 natural slips and counts 4 that did not
+``dv/tb/tb.mk`` and in the README's known issues, and ``make test-top`` reports it apart
+from the others. Beside the list, ``dv/tb/tb.mk`` holds the first FAIL line of each listed
+run, and the run counts as a known failure only when its test ends on exactly that line,
+with no MISMATCH, no error from the simulator or an assertion, no unknown value and no
+watchdog (``scripts/known_failure.py``). Any other outcome fails the suite, a pass or a
+missing log included, because a listed run must still catch a fault that corrupts data
+and the list must not go stale.
+
+The listed runs are those of the slip estimator. In ``slips_10`` at -10 dB, below the
+estimator's range, the block misses 2 of 3 natural slips and counts 4 that did not
 happen. At -5 dB ``phasenoise_1`` misses one of its 16 slips with lock held, and
 ``phasenoise_16`` counts all 19 of its slips but loses lock 5 times (``interface.rst``
 gives the figures). The runs still compare the RTL with the model every clock, and they
@@ -578,9 +584,10 @@ the same bounds. The testbench scales ``DF_MHZ`` by N / 32, so that an offset ke
 share of fs/4. ``lanes8_acquire_single_33`` gives -266.7, which is -66.7 MHz at 8 lanes.
 
 Runs that fail today stay in the suite. They are named in ``LFE_TB_KNOWN_FAIL`` in
-``dv/tb/lfe_tb.mk`` with the reason for each, ``make lfe-test-top`` reports them apart,
-and a listed run that starts to pass fails the target, so the list cannot go stale. No run
-is listed at present.
+``dv/tb/lfe_tb.mk`` with the reason and the first FAIL line for each, ``make
+lfe-test-top`` reports them apart, and a listed run that ends in any other way, a pass
+included, fails the target by the same rule as looper-CR's list. No run is listed at
+present.
 
 Chain testbench
 ~~~~~~~~~~~~~~~
@@ -673,7 +680,9 @@ hold lock over as many clocks as 2^22 do at 32, and the offsets are the share of
 300 MHz is at 32 lanes. The timing lock detector averages blocks, so at 8 lanes it sees a
 quarter of the symbols per block. ``chain_lowsnr_1`` is in ``CHAIN_KNOWN_FAIL``, because
 with the 2^15-block average it loses the front end's timing lock twice at -5 dB, the gate
-closes and looper-CR reacquires on the missing beats.
+closes and looper-CR reacquires on the missing beats. It counts as a known failure only
+while it ends on the FAIL line recorded in ``dv/tb/chain/chain.mk``, by the same rule as
+``TB_KNOWN_FAIL``.
 
 Assertions
 ~~~~~~~~~~
