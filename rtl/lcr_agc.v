@@ -104,20 +104,13 @@ module lcr_agc #(
 
   wire [LCR_LOG_W-1:0] target_active;
   wire [LOOP_W-1:0] loop_active;
-  // Only SETTLE_N is read in the marker's own clock.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LOOP_W-1:0] loop_used;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [FADE_CFG_W-1:0] fade_cfg_active;
   wire [EXIT_W-1:0] fade_exit_n_active;
 
   wire [MU_W-1:0] mu_acq_active = loop_active[0+:MU_W];
   wire [MU_W-1:0] mu_trk_active = loop_active[MU_W+:MU_W];
   wire [TOL_W-1:0] tol_active = loop_active[2*MU_W+:TOL_W];
-  // The settled checker reads the active SETTLE_N.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SETTLE_W-1:0] settle_n_active = loop_active[2*MU_W+TOL_W+:SETTLE_W];
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [FADE_FIELD_W-1:0] fade_depth_active = fade_cfg_active[0+:FADE_FIELD_W];
   wire [FADE_FIELD_W-1:0] fade_hyst_active = fade_cfg_active[FADE_FIELD_W+:FADE_FIELD_W];
   wire [MU_W-1:0] fade_avg_sh_active = fade_cfg_active[2*FADE_FIELD_W+:MU_W];
@@ -221,7 +214,7 @@ module lcr_agc #(
   // it enters the edge-4 register, one clock before the stage that reads them, so block B
   // is the first to see them. The CSR holds the shadow registers while a commit is in
   // flight, so both loads take the values of the same commit.
-  // Most groups are read only after the marker has passed, so their used outputs stay open.
+  // Every group is read only after the marker has passed, so the used outputs stay open.
   /* verilator lint_off PINCONNECTEMPTY */
   lcr_commit_reg #(
       .WIDTH      (LCR_LOG_W),
@@ -249,7 +242,7 @@ module lcr_agc #(
       .commit(commit_s2),
       .shadow({csr_agc_settle_n, csr_agc_tol, csr_agc_mu_trk, csr_agc_mu_acq}),
       .active(loop_active),
-      .used  (loop_used)
+      .used  ()
   );
 
   lcr_commit_reg #(
@@ -342,9 +335,8 @@ module lcr_agc #(
   // settled detector
   wire signed [ERR_W-1:0] tol_signed = $signed({{(ERR_W - TOL_W) {1'b0}}, tol_active});
   wire in_tolerance = (agc_error <= tol_signed) && (agc_error >= -tol_signed);
-  wire [SETTLE_W-1:0] settle_n_next = loop_used[2*MU_W+TOL_W+:SETTLE_W];
   reg [SETTLE_W-1:0] settle_count_next;
-  wire settled_next = (settle_count_next >= settle_n_next);
+  wire settled_next = (settle_count_next >= settle_n_active);
 
   always @* begin
     settle_count_next = settle_count;
@@ -359,8 +351,8 @@ module lcr_agc #(
     end
   end
 
-  // The flag is registered from next-state values so that it always equals
-  // count >= SETTLE_N of the current registers, also on the edge a commit loads SETTLE_N.
+  // The flag compares the next count with the active SETTLE_N, not the shadow value of the
+  // marker's clock, because that clock still steps block B - 1.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_count <= {SETTLE_W{1'b0}};

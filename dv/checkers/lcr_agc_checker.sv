@@ -83,8 +83,10 @@ module lcr_agc_checker (
     (!agc_valid_s3 && pll_state != StateIdle && !pll_agc_restart) ##1 armed[0] |->
       $stable(settle_count));
 
+  // A committed SETTLE_N loads one clock before block B's step, so the flag compares with
+  // the value active before the edge.
   a_settled_flag: assert property (@(posedge clk) disable iff (!rst_n)
-    agc_settled == (settle_count >= settle_n_active));
+    armed[0] |-> agc_settled == (settle_count >= $past(settle_n_active)));
 
   // holdover and restart
   a_holdover_gain: assert property (@(posedge clk) disable iff (!rst_n)
