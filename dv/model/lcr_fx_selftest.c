@@ -412,6 +412,51 @@ static void test_commit_loading(void)
     check("AGC steps from B", after > 3, 1);
 }
 
+/* edges after e at which a committed AGC_LOOP moves the settled flag and the state */
+static void commit_settle_edges(uint32_t loop, int *flag_at, int *state_at)
+{
+    int settled = fx->cur.agc.settled;
+    int state = fx->cur.pll.state;
+
+    *flag_at = -1;
+    *state_at = -1;
+    apb(1, 0x048, loop, NULL, NULL);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
+    for (int n = 1; n <= 12; n++) {
+        cycle();
+        if (*flag_at < 0 && fx->cur.agc.settled != settled)
+            *flag_at = n;
+        if (*state_at < 0 && fx->cur.pll.state != state)
+            *state_at = n;
+    }
+}
+
+/* SETTLE_N from block B: block B - 1 steps at edge e + 3 with the old value */
+static void test_commit_settle(void)
+{
+    int flag_at, state_at;
+
+    start();
+    set_beat(40);
+    apb(1, 0x048, 0xFFFF3062u, NULL, NULL);
+    apb(1, LCR_FX_REG_CMD, LCR_FX_CMD_COMMIT, NULL, NULL);
+    apb(1, LCR_FX_REG_CTRL, 1, NULL, NULL);
+    for (int n = 0; n < 100; n++)
+        cycle();
+    check("AGC held by SETTLE_N 65535", fx->cur.pll.state, LCR_FX_ST_AGC);
+    check("settled count above 60", fx->cur.agc.settle_count > 60, 1);
+    check("flag clear below SETTLE_N", fx->cur.agc.settled, 0);
+
+    commit_settle_edges(0x00103062u, &flag_at, &state_at);
+    check("settled rises at e+4", flag_at, 4);
+    check("AGC left at e+5", state_at, 5);
+    check("FLL after the rise", fx->cur.pll.state, LCR_FX_ST_FLL);
+
+    commit_settle_edges(0xFFFF3062u, &flag_at, &state_at);
+    check("settled falls at e+4", flag_at, 4);
+    check("FLL kept after the fall", state_at, -1);
+}
+
 /* stall 3 clocks, then drain two per transfer, with every beat in order */
 static void test_obuf(void)
 {
@@ -1720,6 +1765,7 @@ int main(void)
     test_apb();
     test_commit();
     test_commit_loading();
+    test_commit_settle();
     test_obuf();
     test_obuf_levels();
     test_overflow();
