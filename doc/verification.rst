@@ -102,6 +102,11 @@ phasenoise   natural slips from laser phase noise at -5 dB, BLT     slip counts
              tracked slip, and counted once with its direction,
              in the counters and the tuser marks, and no count
              without a slip
+settle       a SETTLE_N commit that raises the settled flag in AGC  commit rules
+             and one that lowers it in FLL, with STATUS read after
+             every edge up to e + 10, the flag changing exactly at
+             e + 4 and AGC left at e + 5, then 200 random commits
+             of TOL and SETTLE_N on a noisy stream
 ===========  =====================================================  =================
 
 The unit testbenches of lcr_pll and lcr_fll (``make test-pll-unit`` and
@@ -163,7 +168,7 @@ doppler, clamp,  as at 32 lanes, with offsets, clamps and ramps scaled
 handoff, fade,
 pijump
 misc, modes,     as at 32 lanes
-nco
+nco, settle
 ===============  =========================================================================
 
 The acquisition sweep and the statistical variance runs at 0 dB and at BLT 0.0005 run at

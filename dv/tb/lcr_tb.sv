@@ -389,6 +389,7 @@ module lcr_tb;
       "nco": test_nco();
       "slips": test_slips();
       "phasenoise": test_phasenoise();
+      "settle": test_settle();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1, "unknown test %s", test_name);
@@ -402,5 +403,6 @@ module lcr_tb;
   `include "lcr_tb_tests_modes.svh"
   `include "lcr_tb_tests_nco.svh"
   `include "lcr_tb_tests_slips.svh"
+  `include "lcr_tb_tests_settle.svh"
 
 endmodule

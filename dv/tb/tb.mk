@@ -52,6 +52,8 @@ TB_COMMAND = $(if $(XINIT),\
 #     every register, all exact to the edge;
 #   nco: directed, lane phases of valid slots put exactly on 2^21 - 1 and 2^21 modulo
 #     2^22, where one phase LSB moves the table index, at least 8 of them;
+#   settle: directed, the settled flag of a SETTLE_N commit exact to the edge both ways,
+#     then 200 random commits of TOL and SETTLE_N, every cycle equal to the model;
 #   slips: natural slips at -10 dB and BLT 0.001 with the reset slip settings, where the
 #     seed gives a few with lock held. The block's positive and negative counts must equal
 #     the slips of the carrier phase, which the decoded bits must confirm;
@@ -65,7 +67,7 @@ TB_COMMAND = $(if $(XINIT),\
 TB_TESTS := smoke_1 xinit_2 latency_1 errors_1 reset_1 pullin_5 pullin_10 \
   variance_1 variance_2 variance_3 variance_4 variance_5 \
   acquire_3 acquire_4 doppler_1 handoff_1 clamp_1 fade_11 pijump_1 misc_1 modes_1 nco_1 \
-  slips_10 phasenoise_1 phasenoise_16
+  settle_1 slips_10 phasenoise_1 phasenoise_16
 TB_RUN_smoke_1 := TEST=smoke SEED=1 NSYM=131072
 TB_RUN_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1
 TB_RUN_latency_1 := TEST=latency SEED=1 NSYM=640000
@@ -88,6 +90,7 @@ TB_RUN_pijump_1 := TEST=pijump SEED=1
 TB_RUN_misc_1 := TEST=misc SEED=1
 TB_RUN_modes_1 := TEST=modes SEED=1
 TB_RUN_nco_1 := TEST=nco SEED=1
+TB_RUN_settle_1 := TEST=settle SEED=1
 TB_RUN_slips_10 := TEST=slips SEED=10 ESN0_DB=-10 BLT=0.001 NSYM=1048576
 TB_RUN_phasenoise_1 := TEST=phasenoise SEED=1 BLT=0.001 LINEWIDTH_HZ=129000 NSYM=16777216
 TB_RUN_phasenoise_16 := TEST=phasenoise SEED=16 BLT=0.0005 LINEWIDTH_HZ=78000 NSYM=33554432
@@ -133,7 +136,7 @@ known_failure = python3 scripts/known_failure.py $(1) '$(2)' --sim-error '$(SIM_
 TB_TESTS_LANES8 := lanes8_smoke_1 lanes8_xinit_2 lanes8_latency_1 lanes8_errors_1 \
   lanes8_reset_1 lanes8_pullin_5 lanes8_variance_1 lanes8_variance_5 lanes8_acquire_3 \
   lanes8_acquire_4 lanes8_doppler_1 lanes8_handoff_1 lanes8_clamp_1 lanes8_fade_11 \
-  lanes8_fade_13 lanes8_pijump_1 lanes8_misc_1 lanes8_modes_1 lanes8_nco_1
+  lanes8_fade_13 lanes8_pijump_1 lanes8_misc_1 lanes8_modes_1 lanes8_nco_1 lanes8_settle_1
 TB_RUN_lanes8_smoke_1 := TEST=smoke SEED=1 NSYM=131072 LANES=8
 TB_RUN_lanes8_xinit_2 := TEST=smoke SEED=2 NSYM=65536 XINIT=1 LANES=8
 TB_RUN_lanes8_latency_1 := TEST=latency SEED=1 NSYM=160000 LANES=8
@@ -155,6 +158,7 @@ TB_RUN_lanes8_pijump_1 := TEST=pijump SEED=1 LANES=8
 TB_RUN_lanes8_misc_1 := TEST=misc SEED=1 LANES=8
 TB_RUN_lanes8_modes_1 := TEST=modes SEED=1 LANES=8
 TB_RUN_lanes8_nco_1 := TEST=nco SEED=1 LANES=8
+TB_RUN_lanes8_settle_1 := TEST=settle SEED=1 LANES=8
 
 # Acquisition sweep of Target 2: 20 seeds with offsets spread evenly over -300 to +300 MHz
 # at 10 dB. It runs without the model, which the acquire runs above compare.
