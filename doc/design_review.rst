@@ -4,9 +4,10 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part in it
 and who worked concrete cases through it. Each row is a fault they could show, with its
 failing case, its severity, the fix taken into the design and the test or run that
-covers it. Rows 12 onwards came from later reviews of the architecture and of changes to
-it. Each covering test or run named here exists. The simulation runs are part of
-``make test``, while ``make synth`` and ``make pnr`` are release steps outside CI.
+covers it. Rows 12 onwards came from later reviews of the architecture, of changes to it
+and of the design and flow built from it. Each covering test or run named here exists.
+The simulation runs are part of ``make test``, while ``make synth`` and ``make pnr``
+are release steps outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +255,32 @@ it. Each covering test or run named here exists. The simulation runs are part of
      - None. Holdover erases those beats, and the stale mark is listed in the README's
        known issues.
      - not covered by a test
+   * - 30
+     - A COMMIT of AGC_LOOP completing at edge e that moves SETTLE_N across the settled
+       count (65535 to 16 while counting in AGC, or 16 to 65535 while settled in FLL):
+       the flag changed at e + 3, in the step of block B - 1, and the sequencer left AGC
+       one step early.
+     - low
+     - The settled compare reads the active SETTLE_N, so block B's step at e + 4 is the
+       first to use the new value. The checker's rule compares with the value active
+       before the edge.
+     - ``make sim TEST=settle`` at 32 and 8 lanes (failed before the change)
+   * - 31
+     - Layout of the 8-lane units: lcr_csr and the lcr_lockdet part of lcr_decide were
+       synthesized, routed and proved at 32 lanes, so the routed CSR reset AGC_TARGET to
+       0x440 and SLIP_SH to 3, and every proof still passed.
+     - medium
+     - Every routed unit and proof part takes the layout's lane count, and a proof fails
+       when a kept part's instance sets a parameter that the part's own proof does not.
+     - ``make pnr``
+   * - 32
+     - A run on a known-failure list that ends with a model MISMATCH, an X or a watchdog
+       counted as its listed failure, so a fault on the slip and lock-loss paths of the
+       phasenoise runs would pass CI.
+     - medium
+     - Each listed run carries its first FAIL line, and any other end, a pass included,
+       fails the run.
+     - ``make test-top`` and ``make chain-test`` (the listed runs)
 
 looper-FE
 ---------
@@ -261,7 +288,8 @@ looper-FE
 The looper-FE architecture was reviewed in the same way before design work, by a reviewer
 who had no part in it and who worked the cases with small block models of its own
 (raised-cosine response with roll-off 0.5, 15 blocks of loop delay). Rows F1 to F6 are its
-findings. The double-model figures named here are in ``lfe_architecture.rst``.
+findings, and F7 came from a later review of the design. The double-model figures named
+here are in ``lfe_architecture.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -328,3 +356,12 @@ findings. The double-model figures named here are in ``lfe_architecture.rst``.
      - Outside FROZEN the tap shadows follow the live taps, and tap writes are accepted
        while the shadow mode is FROZEN, so one commit applies both.
      - ``make lfe-sim TEST=frozen``; ``make formal`` (``lfe_csr``)
+   * - F7
+     - HOLD_CFG.LIMIT 3, a lasting 20 dB drop in T_ACQ with ``s_axis_tvalid`` low from 2
+       to 4 clocks before the fade flag: the holdover limit acts in a missing beat and
+       restarts through IDLE, as sequencer rule 9 allows, but the missing-beat assertion
+       required the state to hold and stopped the run.
+     - low
+     - The assertion allows the step from HOLDOVER to IDLE that raises the hold-limit
+       flag, and the fade-end assertion requires that step to go to IDLE.
+     - ``make lfe-sim TEST=holdgap`` at 32, 8 and 4 lanes (failed before the change)
