@@ -99,7 +99,7 @@ chain-test:
 	    else fail=$$((fail + 1)); \
 	      echo "FAILED $(run), not as listed in CHAIN_KNOWN_FAIL: $(CHAIN_CI_$(run)), log in $$log"; \
 	      echo "  $$verdict"; fi; \
-	    grep -E '^(FAIL|ERROR)' $$log | head -n 6 | sed 's/^/  /'; \
+	    { grep -m1 '^FAIL' $$log; grep '^ERROR' $$log | head -n 5; } | sed 's/^/  /'; \
 	  fi;) \
 	echo "$$known known failures"; \
 	echo "$$pass passed, $$fail failed"; \
