@@ -296,6 +296,20 @@ known, with its reason. None of them corrupts data or hangs a block.
   itself (a 20 dB fade at 6 dB lowers it by 6.8 dB), so the fade depth must be set below
   that figure. The reset depth is 4 dB.
 - One mutant is waived rather than caught or proved equal (`dv/mutants/waivers.txt`).
+- Of the shadow fields, only TOL and SETTLE_N are committed in a test at the moment it
+  matters (`make sim TEST=settle`, every cycle compared with the model). That every
+  other field acts from block B rests on reading the RTL and on a probe of about 600
+  random writes and commits of every shadow register but FREQ_CLAMP over 6 seeds, which
+  found no difference from the model and is not kept in the suite.
+- The specification does not say which block's settings an FLL update takes (GAIN_SH,
+  HANDOFF_N, GATE, FLL_THRESH and FREQ_CLAMP), nor what a commit of WIN in the middle of
+  a window does. The RTL and the model agree: an update takes the settings of the block
+  stepping at its edge, and the window length comes from the block that fills it.
+- Two always-on monitors of the testbench are written for the settings the tests use.
+  The hand-off monitor expects the hand-off to be clamped, which it is not, and the
+  clamp monitor checks against the testbench's own clamp value rather than the committed
+  FREQ_CLAMP. Random FLL_CFG, FLL_THRESH or FREQ_CLAMP settings therefore fail them with
+  the block and the model in agreement. No CI run uses such settings.
 
 ### looper-FE
 
@@ -350,3 +364,10 @@ known, with its reason. None of them corrupts data or hangs a block.
   scripts that are not in the repository, so only the `make lfe-synth` figures can be
   repeated from it.
 - One looper-FE mutant is waived (`dv/mutants/waivers.txt`, row 73).
+- The timing lock flag can read 1 in LEVEL from the first valid block after IDLE has
+  cleared the lock averages, because the ratio of that one block's statistic can pass ON.
+  This was seen in the no-gap pass of `make lfe-sim TEST=holdgap LANES=8`, where the model
+  agrees, so that test checks the lock flag only in its passes without beats.
+- No checker assertion states that a holdover limit at a fade end leads to IDLE, and none
+  states the stale flag or the pending return entry. These are checked only by the model
+  compare.
