@@ -12,6 +12,8 @@ MODULE = re.compile(r"^module\s+(\S+?)\s*\(.*?^endmodule\b", re.MULTILINE | re.D
 INSTANCE = re.compile(r"^\s*(\S+)\s+(?:#\s*\(.*?\)\s*)?\\?\S+\s*\(", re.MULTILINE | re.DOTALL)
 SLOTS = 2
 CLOCK_PORT = re.compile(r"^\s*input\s+clk\s*;", re.MULTILINE)
+NUMBER = re.compile(r"([+-]?)(?:(\d+)?'(s?)([bodh])([0-9a-f_]+)|(\d[\d_]*))$", re.IGNORECASE)
+BASES = {"b": 2, "o": 8, "d": 10, "h": 16}
 
 
 def parse_args():
@@ -181,6 +183,142 @@ def run_job(folder, budget, slots):
     (folder / "equiv.time").write_text(f"{round(time.time() - start)} {budget}\n")
 
 
+class ParameterError(Exception):
+    pass
+
+
+def number(text):
+    match = NUMBER.match(text.replace(" ", ""))
+    if not match:
+        return None
+    sign, size, signed, base, digits, plain = match.groups()
+    try:
+        if plain is not None:
+            value = int(plain.replace("_", ""))
+        else:
+            value = int(digits.replace("_", ""), BASES[base.lower()])
+            if signed and size and value >> (int(size) - 1) & 1:
+                value -= 1 << int(size)
+    except ValueError:
+        return None
+    return -value if sign == "-" else value
+
+
+def closing(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def split_top_level(text):
+    items, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        depth += {"(": 1, ")": -1}.get(char, 0)
+        if char == "," and depth == 0:
+            items.append(text[start:index])
+            start = index + 1
+    items.append(text[start:])
+    return items
+
+
+# Every instance of a kept module in one synthesized netlist, as (parent, module,
+# instance, {parameter: value text}). Anything that does not read as a plain instance
+# with named parameters is an error, never an instance without parameters.
+def box_instances(text, kept):
+    names = "|".join(re.escape(name) for name in kept)
+    head = re.compile(rf"^[ \t]*\\?({names})(?:\$\d+)?(?=[\s#])", re.MULTILINE)
+    found = []
+    for parent, body in split_netlist(text).items():
+        for match in head.finditer(body):
+            module = match.group(1)
+            where = f"{parent}, line {body.count(chr(10), 0, match.start()) + 1} of the module"
+            rest = match.end()
+            while rest < len(body) and body[rest].isspace():
+                rest += 1
+            overrides = {}
+            if body.startswith("#", rest):
+                opening = body.find("(", rest)
+                end = closing(body, opening) if opening >= 0 and not body[rest + 1:opening].strip() else -1
+                if end < 0:
+                    raise ParameterError(f"cannot read the parameters of {module} in {where}")
+                for item in split_top_level(body[opening + 1:end]):
+                    named = re.fullmatch(r"\s*\.(\w+)\s*\((.*)\)\s*", item, re.DOTALL)
+                    if not named:
+                        raise ParameterError(f"cannot read parameter '{item.strip()}' of {module} in {where}")
+                    overrides[named.group(1)] = named.group(2).strip()
+                rest = end + 1
+            instance = re.match(r"\s*(\\\S+|[A-Za-z_]\w*)\s*\(", body[rest:])
+            if not instance:
+                raise ParameterError(f"cannot read the instance of {module} in {where}")
+            found.append((parent, module, instance.group(1), overrides))
+    return found
+
+
+def rtl_default(args, module, name):
+    for line in Path(args.filelist).read_text().splitlines():
+        line = line.strip()
+        if not line.endswith(".v") or line.startswith(("+", "#", "//")):
+            continue
+        text = Path(line).read_text()
+        body = re.search(rf"^\s*module\s+{re.escape(module)}\b.*?^\s*endmodule\b", text,
+                         re.MULTILINE | re.DOTALL)
+        if body:
+            default = re.search(rf"\bparameter\s+(?:integer\s+)?{re.escape(name)}\s*=\s*([^,;)\n]+)",
+                                body.group(0))
+            return default.group(1).strip() if default else "unknown"
+    return "unknown"
+
+
+# The join takes the parameter values off the box instances, so they are read from the
+# netlists as synthesized, the top's beside the unit's netlist and each part's in its own
+# folder. Every value that an instance sets must be the one its part is built and proved
+# with, and every value the part's proof sets must be set by each instance.
+def check_box_parameters(args, parts):
+    proofs = {name: dict(params) for name, _, params in parts}
+    folder = Path(args.netlist).parent
+    sources = [folder / "top.v"] + [folder / name / "netlist.v" for name in proofs]
+    problems = []
+    seen = set()
+    for source in sources:
+        if not source.is_file():
+            problems.append(f"{source} is missing, so the parameters of its boxes cannot be read")
+            continue
+        try:
+            instances = box_instances(source.read_text(), list(proofs)) if proofs else []
+        except ParameterError as error:
+            problems.append(f"{source}: {error}")
+            continue
+        for parent, module, instance, overrides in instances:
+            seen.add(module)
+            proof = proofs[module]
+            for name in sorted(set(overrides) | set(proof)):
+                label = f"instance {instance} of part {module} in {parent}"
+                if name not in overrides:
+                    problems.append(f"{label} leaves {name} at its default "
+                                    f"({rtl_default(args, module, name)}), but the part's proof sets {proof[name]}")
+                    continue
+                value = number(overrides[name])
+                if value is None:
+                    problems.append(f"{label} sets {name} to '{overrides[name]}', which cannot be read")
+                elif name not in proof:
+                    problems.append(f"{label} sets {name} to {value}, but the part's proof leaves it at "
+                                    f"its default ({rtl_default(args, module, name)})")
+                elif number(proof[name]) is None:
+                    problems.append(f"part {module} is proved with {name}={proof[name]}, which cannot be read")
+                elif number(proof[name]) != value:
+                    problems.append(f"{label} sets {name} to {value}, but the part's proof sets {proof[name]}")
+    for name in proofs:
+        if name not in seen:
+            problems.append(f"no instance of part {name} was found, so its parameters cannot be compared")
+    return [f"{args.unit}: {problem}" for problem in problems]
+
+
 # The kept modules' netlists follow the top's. Their boxes lose the parameter values of
 # the text, because each netlist module is built for exactly those values.
 def join(output, top, parts):
@@ -212,6 +350,12 @@ def main():
         params = [tuple(item.split("=", 1)) for item in fields[2].split(",")] if len(fields) > 2 else []
         kept.append(fields[0])
         parts.append((fields[0], int(fields[1]), params))
+
+    problems = check_box_parameters(args, parts)
+    if problems:
+        print("\n".join(problems), file=sys.stderr)
+        sys.exit(f"{args.unit}: the proof is refused, because a kept part is built with "
+                 "other parameters than its instance")
 
     # every kept module and each of its variants alone, then the top with all as boxes
     jobs = []

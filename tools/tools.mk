@@ -82,7 +82,8 @@ layout_run = test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must name OpenROAD-flow
 # proof has its folder with equiv.rc and equiv.time, and the parts file lists them. The
 # kit's only flip-flop with a set is a scan cell, so a register that resets to 1 holds
 # its complement, and the pairing allows that polarity. Parts named in open_parts are
-# proved by the open flow's script in place of eqcheck.
+# proved by the open flow's script in place of eqcheck. A box instance whose parameters
+# differ from those of its part's entry refuses the whole unit before any proof runs.
 equiv_parts = python3 tools/equiv_parts.py --unit $(1) --lanes $(2) --netlist $(3) --stages $(4) \
   --folder $(5) --budget $(6) --lib $(SLOW_LIB) --slots $(EQUIV_SLOTS) $(addprefix --part ,$(7)) \
   $(addprefix --open ,$(8)) $(if $(9),--open-flow $(9))
