@@ -6,8 +6,8 @@ LAYOUT_LANES := 8
 LAYOUT_CORES ?= 2
 LAYOUT_BUILD := $(BUILD)/pnr
 LAYOUT_CONFIG := syn/layout/config.mk
-# lcr_csr has no lane parameter
-layout_lanes = $(if $(filter lcr_csr,$(1)),-,$(LAYOUT_LANES))
+# Every unit and layout part takes LANES, lcr_csr too, whose register resets depend on it.
+layout_lanes = $(LAYOUT_LANES)
 LAYOUT_FLOW_RESULTS = $(LAYOUT_BUILD)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 
 # The unit SDC sources lcr.sdc from LAYOUT_SDC_DIR. Synthesis lets an SDC read only below
@@ -36,12 +36,16 @@ EQUIV_ROUTE_BUDGET := 600
 # The whole-unit proofs of lcr_fll, lcr_pll and lcr_decide gave no answer, so their
 # sub-modules are synthesized on their own, as module:budget[:parameters]. Each is proved
 # alone, and the top with them as boxes. lcr_pll is listed by its two layout parts.
-EQUIV_PARTS_lcr_fll := lcr_fll_pair:120 lcr_fll_group:120 lcr_fll_window:120:LANES=$(LAYOUT_LANES) \
-  lcr_fll_gate:120 lcr_fll_cordic:120
+# A part takes exactly the parameters that its instances set, with the values they take
+# at LAYOUT_LANES. lcr_fll's group size is eight lanes from 8 lanes up, and SUM_W is the
+# lane error sum, 14 bits plus log2 of the lanes.
+EQUIV_PARTS_lcr_fll := lcr_fll_pair:120 lcr_fll_group:120:GROUP_LANES=8 \
+  lcr_fll_window:120:LANES=$(LAYOUT_LANES) lcr_fll_gate:120 lcr_fll_cordic:120
 EQUIV_PARTS_lcr_pll_error := lcr_pll_det:300
 EQUIV_PARTS_lcr_pll_filter := lcr_pll_comp:300:LANES=$(LAYOUT_LANES),SUM_W=17 \
   lcr_pll_rows:300 lcr_pll_branch:300:SUM_W=17 lcr_pll_loop:300:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
-EQUIV_PARTS_lcr_decide := lcr_lock_compare:300 lcr_lockdet:900 lcr_obuf:300:LANES=$(LAYOUT_LANES)
+EQUIV_PARTS_lcr_decide := lcr_lock_compare:300 lcr_lockdet:900:LANES=$(LAYOUT_LANES) \
+  lcr_obuf:300:LANES=$(LAYOUT_LANES)
 
 # Parts whose proof against the RTL gave no answer in the equivalence checker can be
 # proved by the open flow instead, by module name in any unit.
@@ -71,8 +75,9 @@ $(LAYOUT_SDC): syn/layout/unit.sdc syn/lcr.sdc
 	@mkdir -p $(@D)
 	cp $^ $(@D)
 
-# synthesis without register copies, kept modules first, then the top with them as boxes
-$(LAYOUT_BUILD)/%/syn/netlist.v: $(LAYOUT_RTL) $(LAYOUT_SDC) tools/synth_layout.tcl
+# Synthesis without register copies, kept modules first, then the top with them as boxes.
+# This file holds the parameters of every run, so a change here synthesizes again.
+$(LAYOUT_BUILD)/%/syn/netlist.v: $(LAYOUT_RTL) $(LAYOUT_SDC) tools/synth_layout.tcl syn/layout/layout.mk
 	@mkdir -p $(@D)
 	$(foreach part,$(call layout_kept,$*),mkdir -p $(@D)/$(part); \
 	  $(call layout_synth,$(part),$(call layout_part_parameters,$*,$(part)),$(LAYOUT_SDC),$(@D)/$(part)/netlist.v,$(@D)/$(part)/stages,$(@D)/$(part),$(LAYOUT_CORES),$(call layout_kept,$*)) \
