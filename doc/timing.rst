@@ -24,37 +24,48 @@ estimated. Layout figures, which are real, are in the last section.
 ==========================================  ==============================================
 figure                                      value
 ==========================================  ==============================================
-cells                                       329,702
+cells                                       330,458
 registers                                   14,477
-area                                        3.71 mm^2
-setup slack beyond the 1.0 ns margin        +0.010 ns, so every path has at least 1.01 ns
-latest path                                 the loop recurrence, from the newest step's
-                                            digits ``pll_dq_one`` to ``pll_nu``, +0.011 ns
-detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above +0.168 ns
-                                            beyond the margin (at least 1.168 ns)
+area                                        3.72 mm^2
+setup slack beyond the 1.0 ns margin        -0.010 ns, so the margin is missed and the
+                                            latest path has about 0.99 ns
+latest path                                 lcr_pll's loop filter, from the digits of the
+                                            older part of D (``u_comp.pll_part_one_s7``)
+                                            to ``pll_nu``, -0.012 ns
+loop recurrence                             ``pll_dq_one`` to ``pll_nu``, not among the
+                                            latest paths, so above +0.210 ns beyond the
+                                            margin (at least 1.21 ns)
+detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above +0.210 ns
+                                            beyond the margin (at least 1.21 ns)
 ==========================================  ==============================================
 
-The estimate reports only its latest paths, so the detector path is bounded rather than
-measured there. The recurrence was +0.109 ns beyond the margin in an earlier run of the
-same loop RTL with four synthesis threads, against +0.011 ns with the two of this run, so
-the figure differed by about 0.1 ns between those two runs.
+The clock of 96 MHz is met, but the 1.0 ns held back is not, by 0.010 ns. The margin
+stays the target. The miss follows the fix of the AGC's settled flag, which changes
+nothing in lcr_pll. ``make synth`` on the RTL just before that fix gave +0.010 ns, with
+the loop recurrence as the latest path at +0.011 ns and 329,702 cells, and an earlier
+run of the same loop RTL gave the recurrence +0.109 ns. A change anywhere in the block
+moves the cells of every unit (lcr_pll_loop went from 32,442 to 31,247 cells here), so
+the slack of the loop filter at this margin varies by about 0.1 ns from one synthesis
+to the next. ``make synth SYNTH_THREADS=2`` gives the same figures as the default of
+8 threads. The estimate reports only its latest paths, so the recurrence and the
+detector path are bounded rather than measured.
 
 Cells by unit, with each gate counted in the unit whose registers it feeds:
 
 =================  =======
 unit               cells
 =================  =======
-lcr_ingress          2,055
-lcr_agc             43,729
-lcr_doppler          4,636
-lcr_nco_rot         87,059
-lcr_fll             71,930
-lcr_pll             85,971
-lcr_pll_det         48,250  (within lcr_pll, 32 lanes)
-lcr_pll_loop        32,442  (within lcr_pll)
-lcr_decide          27,105
-lcr_csr              4,226
-top glue             2,991
+lcr_ingress          2,063
+lcr_agc             43,754
+lcr_doppler          4,681
+lcr_nco_rot         87,429
+lcr_fll             72,130
+lcr_pll             86,016
+lcr_pll_det         48,380  (within lcr_pll, 32 lanes)
+lcr_pll_loop        31,247  (within lcr_pll)
+lcr_decide          27,314
+lcr_csr              4,195
+top glue             2,876
 =================  =======
 
 lcr_decide takes no squares of its own, because lcr_pll forms the lane products that the
@@ -108,7 +119,11 @@ through lcr_pll and lcr_nco_rot, the commit path and the output buffer do not ge
 with fewer lanes. Only the lane trees lose a level or two.
 
 Each unit is synthesized for layout without register copies and with every register of
-the RTL kept. lcr_fll, lcr_pll and lcr_decide are synthesized in parts, so that their
+the RTL kept. Every unit and every part of one takes the parameters that its instance has
+at 8 lanes. This matters beyond the lane trees, because lcr_csr and lcr_lockdet reset
+AGC_TARGET and LOCK_CFG to values that follow the lane count (0x3C0 and 0x00408058 at
+8 lanes). The proof refuses a unit whose parts were built with other values than their
+instances (``tools/README.rst``). lcr_fll, lcr_pll and lcr_decide are synthesized in parts, so that their
 equivalence proofs decide (``tools/README.rst``). Each of their sub-modules is synthesized
 alone under the unit SDC and is a black box in the run of the unit's top, and the netlists
 are joined before layout. A part's ports thus get the budgets of unit ports in synthesis,
@@ -188,19 +203,19 @@ The column "clock" is the earliest register clock at the fast corner.
 run                        cells   area (um^2)   utilization  setup slow  hold slow   setup fast  hold fast   clock
 =========================  ======  ============  ===========  ==========  ==========  ==========  ==========  ========
 lcr_ingress                 1,961        31,995  62 %         +0.079 ns   +0.588 ns   +0.754 ns   +0.174 ns   0.157 ns
-lcr_agc                    13,727       169,289  40 %         +0.136 ns   +0.519 ns   +0.769 ns   +0.165 ns   0.209 ns
+lcr_agc                    13,827       169,666  40 %         +0.125 ns   +0.565 ns   +0.765 ns   +0.181 ns   0.196 ns
 lcr_doppler                 6,551       103,729  47 %         +0.121 ns   +0.567 ns   +0.766 ns   +0.191 ns   0.174 ns
 lcr_nco_rot                24,423       266,394  38 %         +0.162 ns   +0.608 ns   +0.768 ns   +0.162 ns   0.203 ns
 lcr_fll                    23,239       261,219  38 %         +0.162 ns   +0.573 ns   +0.782 ns   +0.180 ns   0.210 ns
 lcr_pll: lcr_pll_error     13,389       147,933  39 %         +0.106 ns   +0.505 ns   +0.764 ns   +0.157 ns   0.197 ns
 lcr_pll: lcr_pll_filter    33,029       367,973  41 %         +0.057 ns   +0.500 ns   +0.778 ns   +0.164 ns   0.220 ns
-lcr_decide                 12,012       150,142  41 %         +0.132 ns   +0.525 ns   +0.776 ns   +0.177 ns   0.215 ns
-lcr_csr                     6,762        99,767  50 %         +0.098 ns   +0.587 ns   +0.756 ns   +0.171 ns   0.176 ns
+lcr_decide                 11,948       149,254  41 %         +0.150 ns   +0.529 ns   +0.783 ns   +0.172 ns   0.181 ns
+lcr_csr                     6,862       100,795  50 %         +0.106 ns   +0.592 ns   +0.758 ns   +0.181 ns   0.154 ns
 =========================  ======  ============  ===========  ==========  ==========  ==========  ==========  ========
 
 Every run meets timing at both corners and stays under 40,000 cells. The two halves of
 lcr_pll take 46,418 cells together, against 44,065 for the earlier RTL of lcr_pll as one
-run. The lowest fast-corner clock figure is 0.157 ns, in lcr_ingress, so the 0.14 ns
+run. The lowest fast-corner clock figure is 0.154 ns, in lcr_csr, so the 0.14 ns
 taken by the port budgets holds for every run. The tightest setup slack is in lcr_pll_filter, whose loop recurrence stays short of
 the repair aim.
 
