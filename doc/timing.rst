@@ -40,15 +40,12 @@ detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above
 ==========================================  ==============================================
 
 The clock of 96 MHz is met, but the 1.0 ns held back is not, by 0.010 ns. The margin
-stays the target. The miss follows the fix of the AGC's settled flag, which changes
-nothing in lcr_pll. ``make synth`` on the RTL just before that fix gave +0.010 ns, with
-the loop recurrence as the latest path at +0.011 ns and 329,702 cells, and an earlier
-run of the same loop RTL gave the recurrence +0.109 ns. A change anywhere in the block
-moves the cells of every unit (lcr_pll_loop went from 32,442 to 31,247 cells here), so
-the slack of the loop filter at this margin varies by about 0.1 ns from one synthesis
-to the next. ``make synth SYNTH_THREADS=2`` gives the same figures as the default of
-8 threads. The estimate reports only its latest paths, so the recurrence and the
-detector path are bounded rather than measured.
+stays the target. The design is synthesized flat, so a change in any unit moves the cells
+of every other, and the slack of the loop filter at this margin varies by about 0.1 ns
+from one synthesis to the next. Runs of the same loop RTL have put its latest path
+between -0.012 ns and +0.109 ns beyond the margin. ``make synth SYNTH_THREADS=2`` gives
+the same figures as the default of 8 threads. The estimate reports only its latest paths,
+so the recurrence and the detector path are bounded rather than measured.
 
 Cells by unit, with each gate counted in the unit whose registers it feeds:
 

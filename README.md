@@ -267,14 +267,13 @@ known, with its reason. None of them corrupts data or hangs a block.
 - `make synth` misses the 1.0 ns margin by 0.010 ns. The latest path runs in the loop
   filter of lcr_pll, from the digits of the older part of D (`pll_part_one_s7`) to
   `pll_nu`, and ends 0.012 ns short of the margin, so it keeps about 0.99 ns at 96 MHz.
-  The fix of the AGC's settled flag changes nothing in lcr_pll, and the RTL before it met
-  the margin with +0.010 ns, its loop recurrence at +0.011 ns. An earlier synthesis of
-  the same loop gave the recurrence +0.109 ns, so this slack moves by about 0.1 ns from
-  one synthesis to the next (`doc/timing.rst`). The loop recurrence and the detector path
-  are bounded (above +0.210 ns) rather than measured, because the synthesis estimate
-  reports only its latest paths. The design has 330,458 cells, about twice the early
-  estimate of 140,000 to 160,000, mostly in the rotators (87,000), the loop (86,000) and
-  the FLL (72,000).
+  The design is synthesized flat, so a change in any unit moves the cells of every other,
+  and the slack of this loop at the margin varies by about 0.1 ns from one synthesis to
+  the next (`doc/timing.rst`). The loop filter is left as laid out and proved rather than
+  reworked for that spread. The loop recurrence and the detector path are bounded (above
+  +0.210 ns) rather than measured, because the synthesis estimate reports only its latest
+  paths. The design has 330,458 cells, about twice the early estimate of 140,000 to
+  160,000, mostly in the rotators (87,000), the loop (86,000) and the FLL (72,000).
 - The full-size netlist of `make synth`, with its register copies, has not been proved
   equivalent to the RTL and has not been laid out. Layout runs unit by unit at 8 lanes,
   with lcr_pll in two parts (`doc/timing.rst`), because the block is too large for one
