@@ -169,11 +169,7 @@ lfe-ci-run-$(1):
 	$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) lfe-sim LFE_TB_NAME=$(1) \
 	  $$(LFE_TB_RUN_$(1)) > $$(LFE_TB_CI_DIR)/$(1).out 2>&1; status=$$$$?; \
 	seconds=$$$$(( $$$$(date +%s) - began )); \
-	if [ $$$$status -eq 0 ]; then result=pass; \
-	elif [ -z "$$(filter $(1),$$(LFE_TB_KNOWN_FAIL))" ]; then result=fail; \
-	elif $$(call known_failure,$$(LFE_TB_BUILD)/$(1).log,$$(LFE_TB_KNOWN_LINE_$(1))) \
-	  >> $$(LFE_TB_CI_DIR)/$(1).out; then result=known; \
-	else result=fail; fi; \
+	$$(call run_result,$(1),$$(LFE_TB_KNOWN_FAIL),$$(LFE_TB_BUILD)/$(1).log,$$(LFE_TB_KNOWN_LINE_$(1)),$$(LFE_TB_CI_DIR)/$(1).out); \
 	echo $$$$result > $$(LFE_TB_CI_DIR)/$(1).status; \
 	case $$$$result in pass) echo "pass $(1) in $$$$seconds s" ;; \
 	  known) echo "known failure $(1) in $$$$seconds s" ;; *) echo "FAIL $(1) in $$$$seconds s" ;; esac

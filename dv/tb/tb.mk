@@ -127,6 +127,13 @@ TB_KNOWN_LINE_phasenoise_16 := FAIL phasenoise: 1 failed checks, 0 output errors
 known_failure = python3 scripts/known_failure.py $(1) '$(2)' --sim-error '$(SIM_ERROR_LINE)' \
   --sim-fatal '$(SIM_FATAL_LINE)'
 
+# $(call run_result,run,known_list,log,first_fail_line,out), shell that sets result to
+# pass, known or fail from a run's exit status in status, for test-top and lfe-test-top
+run_result = if [ $$status -eq 0 ]; then result=pass; \
+  elif [ -z "$(filter $(1),$(2))" ]; then result=fail; \
+  elif $(call known_failure,$(3),$(4)) >> $(5); then result=known; \
+  else result=fail; fi
+
 # Runs of the 8-lane build, which is the size that goes through layout and netlist
 # simulation, with the bounds above. Offsets are in Hz at 768 MBaud: the pull-in from
 # 2.5 MHz takes as many symbols by (8) as 10 MHz does at 32 lanes, and 75 MHz is the
@@ -215,10 +222,7 @@ ci-run-$(1):
 	@log=$$(TB_BUILD)/$(1).log; out=$$(TB_CI_DIR)/$(1).out; \
 	$$(MAKE) --no-print-directory -f $$(firstword $$(MAKEFILE_LIST)) sim $$(TB_RUN_$(1)) \
 	  TB_LOG=$$$$log > $$$$out 2>&1; status=$$$$?; \
-	if [ $$$$status -eq 0 ]; then result=pass; \
-	elif [ -z "$$(filter $(1),$$(TB_KNOWN_FAIL))" ]; then result=fail; \
-	elif $$(call known_failure,$$$$log,$$(TB_KNOWN_LINE_$(1))) >> $$$$out; then result=known; \
-	else result=fail; fi; \
+	$$(call run_result,$(1),$$(TB_KNOWN_FAIL),$$$$log,$$(TB_KNOWN_LINE_$(1)),$$$$out); \
 	echo $$$$result > $$(TB_CI_DIR)/$(1).status; \
 	case $$$$result in pass) echo "pass $(1)" ;; known) echo "known failure $(1)" ;; *) echo "FAIL $(1)" ;; esac
 endef
