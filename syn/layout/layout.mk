@@ -2,12 +2,11 @@
 # make -j4 pnr runs four layouts at a time, each with LAYOUT_CORES threads.
 
 LAYOUT_UNITS := lcr_ingress lcr_agc lcr_doppler lcr_nco_rot lcr_fll lcr_pll lcr_decide lcr_csr
+# Every unit and layout part takes LANES, lcr_csr too, whose register resets depend on it.
 LAYOUT_LANES := 8
 LAYOUT_CORES ?= 2
 LAYOUT_BUILD := $(BUILD)/pnr
 LAYOUT_CONFIG := syn/layout/config.mk
-# Every unit and layout part takes LANES, lcr_csr too, whose register resets depend on it.
-layout_lanes = $(LAYOUT_LANES)
 LAYOUT_FLOW_RESULTS = $(LAYOUT_BUILD)/$(1)/flow/results/ihp-sg13g2/$(1)/base
 
 # The unit SDC sources lcr.sdc from LAYOUT_SDC_DIR. Synthesis lets an SDC read only below
@@ -82,7 +81,7 @@ $(LAYOUT_BUILD)/%/syn/netlist.v: $(LAYOUT_RTL) $(LAYOUT_SDC) tools/synth_layout.
 	$(foreach part,$(call layout_kept,$*),mkdir -p $(@D)/$(part); \
 	  $(call layout_synth,$(part),$(call layout_part_parameters,$*,$(part)),$(LAYOUT_SDC),$(@D)/$(part)/netlist.v,$(@D)/$(part)/stages,$(@D)/$(part),$(LAYOUT_CORES),$(call layout_kept,$*)) \
 	  || { tail -n 20 $(@D)/$(part)/synth.log; exit 1; };)
-	$(call layout_synth,$*,$(call layout_lanes,$*),$(LAYOUT_SDC),$(@D)/top.v,$(@D)/stages,$(@D),$(LAYOUT_CORES),$(call layout_kept,$*)) \
+	$(call layout_synth,$*,$(LAYOUT_LANES),$(LAYOUT_SDC),$(@D)/top.v,$(@D)/stages,$(@D),$(LAYOUT_CORES),$(call layout_kept,$*)) \
 	  || { tail -n 20 $(@D)/synth.log; exit 1; }
 	$(call layout_join,$@,$(@D)/top.v $(foreach part,$(call layout_kept,$*),$(@D)/$(part)/netlist.v))
 
@@ -99,7 +98,7 @@ $(LAYOUT_BUILD)/%/flow/done: $(LAYOUT_BUILD)/%/syn/netlist.v $(LAYOUT_CONFIG) $(
 # routed one. The parts file lists the proofs of the first step.
 $(LAYOUT_BUILD)/%/equiv/rtl/parts: $(LAYOUT_BUILD)/%/syn/netlist.v $(EQUIV_OPEN_FLOW) | $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)
-	$(call equiv_parts,$*,$(call layout_lanes,$*),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*),$(EQUIV_OPEN_PARTS),$(EQUIV_OPEN_FLOW))
+	$(call equiv_parts,$*,$(LAYOUT_LANES),$<,$(LAYOUT_BUILD)/$*/syn/stages,$(@D),$(EQUIV_BUDGET_$*),$(EQUIV_PARTS_$*),$(EQUIV_OPEN_PARTS),$(EQUIV_OPEN_FLOW))
 
 $(LAYOUT_BUILD)/%/equiv/route/equiv.rc: $(LAYOUT_BUILD)/%/flow/done
 	@rm -rf $(@D); mkdir -p $(@D)/in
