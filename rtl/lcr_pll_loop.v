@@ -1,8 +1,10 @@
 // PI filter of the carrier loop. Edge 7 takes the block error and sensitivity sums, picks
 // the gains of the gear that the next filter step will use and forms the scaled
-// sensitivities in lcr_pll_comp. Edge 8 writes delta and nu from the two filter sums of
-// lcr_pll_branch with the compensation folded in, holding f_fll + nu within FREQ_CLAMP, and
-// a hand-off from the FLL moves f_fll into nu.
+// sensitivities in lcr_pll_comp. Edge 8 writes delta and nu from the two filter sums, with
+// the compensation in them. Each sum is a carry-save reduction that lcr_pll_branch begins
+// and this module ends, and nu joins the reduction of TI, so its next value takes a single
+// carry-propagate add. The step holds f_fll + nu within FREQ_CLAMP, and a hand-off from the
+// FLL moves f_fll into nu.
 
 module lcr_pll_loop (
     clk,
@@ -43,6 +45,11 @@ module lcr_pll_loop (
   localparam integer KCOMP_FIELDS_W = 4 * LCR_KCOMP_W;
   localparam integer PART_DIGITS = LCR_DSUM_W / 2;
   localparam integer DQ_DIGITS = LCR_DQ_W / 2;
+  localparam integer GAIN_DIGITS = LCR_KMANT_W / 2 + 1;
+  localparam integer TREE_W = LCR_FILT_RND + LCR_NU_W;
+  localparam integer FOLD_LOW = LCR_KEXP_MAX - LCR_FILT_RND;
+  localparam integer FOLD_W = TREE_W + FOLD_LOW;
+  localparam integer BRANCH_ROWS = 5;
   localparam integer DV_TOP = LCR_FILT_RND + LCR_DV_W;
   localparam integer NU_FRAC_W = LCR_NU_W - LCR_FREQ_W;
   localparam integer CLAMP_W = LCR_FREQ_W + 2;
@@ -76,6 +83,23 @@ module lcr_pll_loop (
 
   localparam signed [LCR_DV_W-1:0] DV_MAX = {1'b0, {(LCR_DV_W - 1) {1'b1}}};
   localparam signed [LCR_DV_W-1:0] DV_MIN = {1'b1, {(LCR_DV_W - 1) {1'b0}}};
+
+  // radix-4 digits of an unsigned mantissa as {flip, two, one}, with the flip on the
+  // negative digits
+  function [3*GAIN_DIGITS-1:0] gain_digits;
+    input [LCR_KMANT_W-1:0] mant;
+    reg [2*GAIN_DIGITS:0] bits;
+    integer digit;
+    begin
+      bits = {{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, mant, 1'b0};
+      for (digit = 0; digit < GAIN_DIGITS; digit = digit + 1) begin
+        gain_digits[digit] = bits[2*digit+1] ^ bits[2*digit];
+        gain_digits[GAIN_DIGITS+digit] = bits[2*digit+2] ?
+            !bits[2*digit+1] && !bits[2*digit] : bits[2*digit+1] && bits[2*digit];
+        gain_digits[2*GAIN_DIGITS+digit] = bits[2*digit+2];
+      end
+    end
+  endfunction
 
   input clk;
   input rst_n;
@@ -218,22 +242,28 @@ module lcr_pll_loop (
       pll_trk_next ? pll_kcomp_i_trk_used : pll_kcomp_i_acq_used;
 
   // edge 7 registers
-  reg [LCR_KMANT_W-1:0] pll_kp_mant_s7;
+  // The mantissas are kept as radix-4 digits of M, so that edge 8 picks the error product's
+  // rows straight from registers, as it does for D.
+  reg [GAIN_DIGITS-1:0] pll_kp_one_s7;
+  reg [GAIN_DIGITS-1:0] pll_kp_two_s7;
+  reg [GAIN_DIGITS-1:0] pll_kp_flip_s7;
   reg [LCR_KEXP_W-1:0] pll_kp_exp_s7;
-  reg [LCR_KMANT_W-1:0] pll_ki_mant_s7;
+  reg [GAIN_DIGITS-1:0] pll_ki_one_s7;
+  reg [GAIN_DIGITS-1:0] pll_ki_two_s7;
+  reg [GAIN_DIGITS-1:0] pll_ki_flip_s7;
   reg [LCR_KEXP_W-1:0] pll_ki_exp_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pll_kp_mant_s7 <= KP_ACQ_MANT_RST;
-      pll_kp_exp_s7  <= KP_ACQ_EXP_RST;
-      pll_ki_mant_s7 <= KI_ACQ_MANT_RST;
-      pll_ki_exp_s7  <= KI_ACQ_EXP_RST;
+      {pll_kp_flip_s7, pll_kp_two_s7, pll_kp_one_s7} <= gain_digits(KP_ACQ_MANT_RST);
+      pll_kp_exp_s7 <= KP_ACQ_EXP_RST;
+      {pll_ki_flip_s7, pll_ki_two_s7, pll_ki_one_s7} <= gain_digits(KI_ACQ_MANT_RST);
+      pll_ki_exp_s7 <= KI_ACQ_EXP_RST;
     end else begin
-      pll_kp_mant_s7 <= pll_kp_mant_pick;
-      pll_kp_exp_s7  <= pll_kp_exp_pick;
-      pll_ki_mant_s7 <= pll_ki_mant_pick;
-      pll_ki_exp_s7  <= pll_ki_exp_pick;
+      {pll_kp_flip_s7, pll_kp_two_s7, pll_kp_one_s7} <= gain_digits(pll_kp_mant_pick);
+      pll_kp_exp_s7 <= pll_kp_exp_pick;
+      {pll_ki_flip_s7, pll_ki_two_s7, pll_ki_one_s7} <= gain_digits(pll_ki_mant_pick);
+      pll_ki_exp_s7 <= pll_ki_exp_pick;
     end
   end
 
@@ -265,41 +295,61 @@ module lcr_pll_loop (
 
   // newest step, as radix-4 digits of -dq
   // The digits are formed from delta_next and kept beside delta, so the recoding sits at
-  // the end of the step and not between the delta register and the product.
+  // the end of the step and not between the delta register and the product. Each branch
+  // reads its own copy, which halves the load on the recurrence.
   wire [LCR_DQ_W:0] pll_dq_bits;
   reg [DQ_DIGITS-1:0] pll_dq_one;
   reg [DQ_DIGITS-1:0] pll_dq_two;
   reg [DQ_DIGITS-1:0] pll_dq_flip;
+  reg [DQ_DIGITS-1:0] pll_dq_one_int;
+  reg [DQ_DIGITS-1:0] pll_dq_two_int;
+  reg [DQ_DIGITS-1:0] pll_dq_flip_int;
+  reg [DQ_DIGITS-1:0] pll_dq_one_next;
+  reg [DQ_DIGITS-1:0] pll_dq_two_next;
+  reg [DQ_DIGITS-1:0] pll_dq_flip_next;
   integer step_digit;
+
+  always @(*) begin
+    for (step_digit = 0; step_digit < DQ_DIGITS; step_digit = step_digit + 1) begin
+      pll_dq_one_next[step_digit] = pll_loop_run &&
+          (pll_dq_bits[2*step_digit+1] ^ pll_dq_bits[2*step_digit]);
+      pll_dq_two_next[step_digit] = pll_loop_run && (pll_dq_bits[2*step_digit+2] ?
+          !pll_dq_bits[2*step_digit+1] && !pll_dq_bits[2*step_digit] :
+          pll_dq_bits[2*step_digit+1] && pll_dq_bits[2*step_digit]);
+      pll_dq_flip_next[step_digit] = pll_loop_run && !pll_dq_bits[2*step_digit+2];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pll_dq_one  <= {DQ_DIGITS{1'b0}};
-      pll_dq_two  <= {DQ_DIGITS{1'b0}};
-      pll_dq_flip <= {DQ_DIGITS{1'b0}};
+      pll_dq_one      <= {DQ_DIGITS{1'b0}};
+      pll_dq_two      <= {DQ_DIGITS{1'b0}};
+      pll_dq_flip     <= {DQ_DIGITS{1'b0}};
+      pll_dq_one_int  <= {DQ_DIGITS{1'b0}};
+      pll_dq_two_int  <= {DQ_DIGITS{1'b0}};
+      pll_dq_flip_int <= {DQ_DIGITS{1'b0}};
     end else begin
-      for (step_digit = 0; step_digit < DQ_DIGITS; step_digit = step_digit + 1) begin
-        pll_dq_one[step_digit] <= pll_loop_run &&
-            (pll_dq_bits[2*step_digit+1] ^ pll_dq_bits[2*step_digit]);
-        pll_dq_two[step_digit] <= pll_loop_run && (pll_dq_bits[2*step_digit+2] ?
-            !pll_dq_bits[2*step_digit+1] && !pll_dq_bits[2*step_digit] :
-            pll_dq_bits[2*step_digit+1] && pll_dq_bits[2*step_digit]);
-        pll_dq_flip[step_digit] <= pll_loop_run && !pll_dq_bits[2*step_digit+2];
-      end
+      pll_dq_one      <= pll_dq_one_next;
+      pll_dq_two      <= pll_dq_two_next;
+      pll_dq_flip     <= pll_dq_flip_next;
+      pll_dq_one_int  <= pll_dq_one_next;
+      pll_dq_two_int  <= pll_dq_two_next;
+      pll_dq_flip_int <= pll_dq_flip_next;
     end
   end
 
   // PI filter
-  // TP and TI are each one sum of the gain product, the rounding and the rows of HP or HI
-  // times -part and -dq, and the exponent shift follows. Only the rows of the newest step
-  // lie between the delta register and the sums.
-  wire signed [LCR_TP_W-1:0] pll_prop_sum;
-  wire signed [LCR_TP_W-1:0] pll_int_sum;
+  // Each branch reduces its rows to five, and the reduction of TP and TI ends here. Only
+  // the rows of the newest step lie between the delta register and the sums.
+  wire [BRANCH_ROWS*TREE_W-1:0] pll_prop_rows;
+  wire [BRANCH_ROWS*TREE_W-1:0] pll_int_rows;
 
   lcr_pll_branch #(
       .SUM_W(SUM_W)
   ) u_prop (
-      .pll_mant_s7     (pll_kp_mant_s7),
+      .pll_gain_one_s7 (pll_kp_one_s7),
+      .pll_gain_two_s7 (pll_kp_two_s7),
+      .pll_gain_flip_s7(pll_kp_flip_s7),
       .pll_exp_s7      (pll_kp_exp_s7),
       .pll_err_sum_s7  (pll_err_sum_s7),
       .pll_scale_s7    (pll_prop_scale_s7),
@@ -309,64 +359,137 @@ module lcr_pll_loop (
       .pll_dq_one      (pll_dq_one),
       .pll_dq_two      (pll_dq_two),
       .pll_dq_flip     (pll_dq_flip),
-      .pll_branch_sum  (pll_prop_sum)
+      .pll_branch_rows (pll_prop_rows)
   );
 
   lcr_pll_branch #(
       .SUM_W(SUM_W)
   ) u_int (
-      .pll_mant_s7     (pll_ki_mant_s7),
+      .pll_gain_one_s7 (pll_ki_one_s7),
+      .pll_gain_two_s7 (pll_ki_two_s7),
+      .pll_gain_flip_s7(pll_ki_flip_s7),
       .pll_exp_s7      (pll_ki_exp_s7),
       .pll_err_sum_s7  (pll_err_sum_s7),
       .pll_scale_s7    (pll_int_scale_s7),
       .pll_part_one_s7 (pll_part_one_s7),
       .pll_part_two_s7 (pll_part_two_s7),
       .pll_part_flip_s7(pll_part_flip_s7),
-      .pll_dq_one      (pll_dq_one),
-      .pll_dq_two      (pll_dq_two),
-      .pll_dq_flip     (pll_dq_flip),
-      .pll_branch_sum  (pll_int_sum)
+      .pll_dq_one      (pll_dq_one_int),
+      .pll_dq_two      (pll_dq_two_int),
+      .pll_dq_flip     (pll_dq_flip_int),
+      .pll_branch_rows (pll_int_rows)
   );
 
-  // exponent shift
-  // TP 2^KP_E is kept modulo 2^61, because delta takes bits 29 to 60 of it.
+  // The low 61 bits of each row give TP and TI modulo 2^61, which holds them exactly.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [LCR_TP_W-1:0] pll_prop_shifted = pll_prop_sum <<< pll_kp_exp_s7;
+  reg [BRANCH_ROWS*LCR_TP_W-1:0] pll_prop_low;
+  reg [BRANCH_ROWS*LCR_TP_W-1:0] pll_int_low;
+  reg [(BRANCH_ROWS+1)*FOLD_W-1:0] pll_fold_rows;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [LCR_TI_SH_W-1:0] pll_int_wide = {
-    {(LCR_TI_SH_W - LCR_TP_W) {pll_int_sum[LCR_TP_W-1]}}, pll_int_sum
-  };
+  wire [2*LCR_TP_W-1:0] pll_prop_pair;
+  wire [2*LCR_TP_W-1:0] pll_int_pair;
+  wire [2*FOLD_W-1:0] pll_fold_pair;
+  integer branch_row;
+
+  // nu folded into TI
+  // The fold takes TI's five rows four times over with nu placed at 2^(31 - KI_E). That
+  // sum times 2^KI_E is 4 TI 2^KI_E + nu 2^31, so its bits 31 - KI_E to 78 - KI_E are
+  // rnd(TI 2^KI_E, 29) + nu modulo 2^48, and for a KI_E of 30 or 31 the low bits of nu
+  // pass below the rows' two zero bits untouched. The rows hold TI sign-extended to 77
+  // bits, which covers the field at every exponent. Six rows take as many levels as five,
+  // so the folded sum is ready with TI.
+  wire [LCR_KEXP_W-1:0] pll_fold_at = ~pll_ki_exp_s7;
+  wire [FOLD_W-1:0] pll_nu_aligned = {{(FOLD_W - LCR_NU_W) {1'b0}}, pll_nu} << pll_fold_at;
+
+  always @(*) begin
+    for (branch_row = 0; branch_row < BRANCH_ROWS; branch_row = branch_row + 1) begin
+      pll_prop_low[branch_row*LCR_TP_W+:LCR_TP_W] = pll_prop_rows[branch_row*TREE_W+:LCR_TP_W];
+      pll_int_low[branch_row*LCR_TP_W+:LCR_TP_W] = pll_int_rows[branch_row*TREE_W+:LCR_TP_W];
+      pll_fold_rows[branch_row*FOLD_W+:FOLD_W] = {
+        pll_int_rows[branch_row*TREE_W+:TREE_W], {FOLD_LOW{1'b0}}
+      };
+    end
+    pll_fold_rows[BRANCH_ROWS*FOLD_W+:FOLD_W] = pll_nu_aligned;
+  end
+
+  lcr_carry_save #(
+      .ROWS (BRANCH_ROWS),
+      .WIDTH(LCR_TP_W)
+  ) u_prop_tail (
+      .rows   (pll_prop_low),
+      .reduced(pll_prop_pair)
+  );
+
+  lcr_carry_save #(
+      .ROWS (BRANCH_ROWS),
+      .WIDTH(LCR_TP_W)
+  ) u_int_tail (
+      .rows   (pll_int_low),
+      .reduced(pll_int_pair)
+  );
+
+  lcr_carry_save #(
+      .ROWS (BRANCH_ROWS + 1),
+      .WIDTH(FOLD_W)
+  ) u_fold_tail (
+      .rows   (pll_fold_rows),
+      .reduced(pll_fold_pair)
+  );
+
+  // proportional step
+  // TP 2^KP_E is kept modulo 2^61, because delta takes bits 29 to 60 of it.
+  wire [LCR_TP_W-1:0] pll_prop_sum =
+      pll_prop_pair[0+:LCR_TP_W] + pll_prop_pair[LCR_TP_W+:LCR_TP_W];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [LCR_TI_SH_W-1:0] pll_int_shifted = pll_int_wide <<< pll_ki_exp_s7;
+  wire [LCR_TP_W-1:0] pll_prop_shifted = pll_prop_sum << pll_kp_exp_s7;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [LCR_PHASE_W-1:0] pll_delta_next = pll_prop_shifted[LCR_TP_W-1:LCR_FILT_RND];
   assign pll_dq_bits = {pll_delta_next[LCR_PHASE_W-1:LCR_DQ_SHIFT], 1'b0};
 
-  // dv saturates when TI 2^KI_E + 2^28 leaves the range of 48 bits at 2^29.
-  wire pll_int_sign = pll_int_shifted[LCR_TI_SH_W-1];
-  wire [LCR_TI_SH_W-DV_TOP-1:0] pll_int_high = pll_int_shifted[LCR_TI_SH_W-2:DV_TOP-1];
-  wire pll_dv_over = !pll_int_sign && (|pll_int_high);
-  wire pll_dv_under = pll_int_sign && !(&pll_int_high);
+  // integrator step
+  // dv is bits 29 to 76 of TI 2^KI_E, with the rounding bit already in TI.
+  wire [LCR_TP_W-1:0] pll_int_sum =
+      pll_int_pair[0+:LCR_TP_W] + pll_int_pair[LCR_TP_W+:LCR_TP_W];
+  wire [TREE_W-1:0] pll_int_wide = {{(TREE_W - LCR_TP_W) {pll_int_sum[LCR_TP_W-1]}}, pll_int_sum};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TREE_W-1:0] pll_int_shifted = pll_int_wide << pll_ki_exp_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [LCR_DV_W-1:0] pll_dv_wrap = pll_int_shifted[DV_TOP-1:LCR_FILT_RND];
+
+  // dv saturates when TI 2^KI_E reaches 2^76 or falls below -2^76, which we test on TI
+  // against 2^(76 - KI_E) with a mask of the bits at or above that place.
+  reg [LCR_TP_W-2:0] pll_dv_mask;
+  integer mask_bit;
+
+  always @(*) begin
+    for (mask_bit = 0; mask_bit < LCR_TP_W - 1; mask_bit = mask_bit + 1) begin
+      pll_dv_mask[mask_bit] = (mask_bit + {27'd0, pll_ki_exp_s7} >= DV_TOP - 1);
+    end
+  end
+
+  wire pll_int_sign = pll_int_sum[LCR_TP_W-1];
+  wire pll_dv_over = !pll_int_sign && (|(pll_int_sum[LCR_TP_W-2:0] & pll_dv_mask));
+  wire pll_dv_under = pll_int_sign && (|(~pll_int_sum[LCR_TP_W-2:0] & pll_dv_mask));
+
+  wire [FOLD_W-1:0] pll_fold_total = pll_fold_pair[0+:FOLD_W] + pll_fold_pair[FOLD_W+:FOLD_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [FOLD_W-1:0] pll_fold_shifted = pll_fold_total >> pll_fold_at;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LCR_NU_W-1:0] pll_nu_plain = pll_fold_shifted[LCR_NU_W-1:0];
 
   wire [LCR_NU_W-1:0] pll_nu_max = pll_nu + DV_MAX;
   wire [LCR_NU_W-1:0] pll_nu_min = pll_nu + DV_MIN;
-  wire [LCR_NU_W-1:0] pll_nu_plain = pll_nu + pll_dv_wrap;
 
   reg signed [LCR_DV_W-1:0] pll_dv_next;
-  reg [LCR_NU_W-1:0] pll_nu_next;
 
   always @(*) begin
     if (pll_dv_over) begin
       pll_dv_next = DV_MAX;
-      pll_nu_next = pll_nu_max;
     end else if (pll_dv_under) begin
       pll_dv_next = DV_MIN;
-      pll_nu_next = pll_nu_min;
     end else begin
       pll_dv_next = pll_dv_wrap;
-      pll_nu_next = pll_nu_plain;
     end
   end
 
@@ -398,21 +521,33 @@ module lcr_pll_loop (
   wire signed [CLAMP_W-1:0] pll_limit_low = -pll_clamp - pll_f_fll;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [LCR_NU_W-1:0] pll_nu_step;
-
-  always @(*) begin
-    if (pll_over_clamp) begin
-      pll_nu_step = {pll_limit_high[LCR_FREQ_W-1:0], {NU_FRAC_W{1'b0}}};
-    end else if (pll_under_clamp) begin
-      pll_nu_step = {pll_limit_low[LCR_FREQ_W-1:0], {NU_FRAC_W{1'b0}}};
-    end else begin
-      pll_nu_step = pll_nu_next;
-    end
-  end
-
   // hand-off
   wire [LCR_FREQ_W-1:0] pll_nu_hi_handoff =
       pll_nu[LCR_NU_W-1:NU_FRAC_W] + fll_f_fll + fll_handoff_step;
+
+  // next nu
+  // Every other outcome is settled apart and the plain step is picked last, so the folded
+  // sum passes one AND-OR on its way to the register.
+  wire pll_nu_load = pll_nu_clear || pll_handoff_ack || pll_loop_run;
+  wire pll_nu_take_plain = !pll_nu_clear && !pll_handoff_ack && !pll_over_clamp &&
+      !pll_under_clamp && !pll_dv_over && !pll_dv_under;
+  reg [LCR_NU_W-1:0] pll_nu_other;
+
+  always @(*) begin
+    if (pll_nu_clear) begin
+      pll_nu_other = {LCR_NU_W{1'b0}};
+    end else if (pll_handoff_ack) begin
+      pll_nu_other = {pll_nu_hi_handoff, pll_nu[NU_FRAC_W-1:0]};
+    end else if (pll_over_clamp) begin
+      pll_nu_other = {pll_limit_high[LCR_FREQ_W-1:0], {NU_FRAC_W{1'b0}}};
+    end else if (pll_under_clamp) begin
+      pll_nu_other = {pll_limit_low[LCR_FREQ_W-1:0], {NU_FRAC_W{1'b0}}};
+    end else if (pll_dv_over) begin
+      pll_nu_other = pll_nu_max;
+    end else begin
+      pll_nu_other = pll_nu_min;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -420,12 +555,8 @@ module lcr_pll_loop (
       pll_nu    <= {LCR_NU_W{1'b0}};
     end else begin
       pll_delta <= pll_loop_run ? pll_delta_next : {LCR_PHASE_W{1'b0}};
-      if (pll_nu_clear) begin
-        pll_nu <= {LCR_NU_W{1'b0}};
-      end else if (pll_handoff_ack) begin
-        pll_nu <= {pll_nu_hi_handoff, pll_nu[NU_FRAC_W-1:0]};
-      end else if (pll_loop_run) begin
-        pll_nu <= pll_nu_step;
+      if (pll_nu_load) begin
+        pll_nu <= pll_nu_take_plain ? pll_nu_plain : pll_nu_other;
       end
     end
   end

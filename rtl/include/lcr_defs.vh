@@ -44,7 +44,6 @@ localparam integer LCR_KCOMP_W = LCR_COMPM_W + LCR_KMANT_W;  // COMP_M times a g
 localparam integer LCR_HS_W = 34;           // HP and HI, a spare sign bit at 32 lanes
 localparam integer LCR_FILT_RND = 29;       // filter sums, rounded at 2^29
 localparam integer LCR_TP_W = 61;           // TP and TI
-localparam integer LCR_TI_SH_W = LCR_TP_W + LCR_KEXP_MAX;  // TI shifted by KI_E
 localparam integer LCR_DV_W = 48;           // integrator step, saturated
 localparam integer LCR_LOOP_DELAY = 6;      // blocks from a rotation to the first one using its error
 

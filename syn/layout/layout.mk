@@ -37,12 +37,14 @@ EQUIV_ROUTE_BUDGET := 600
 # alone, and the top with them as boxes. lcr_pll is listed by its two layout parts.
 # A part takes exactly the parameters that its instances set, with the values they take
 # at LAYOUT_LANES. lcr_fll's group size is eight lanes from 8 lanes up, and SUM_W is the
-# lane error sum, 14 bits plus log2 of the lanes.
+# lane error sum, 14 bits plus log2 of the lanes. lcr_pll_rows and lcr_carry_save stay
+# inside the parts that use them, because their instances differ in parameters and a box
+# would hide the rows' constant bits from the reduction.
 EQUIV_PARTS_lcr_fll := lcr_fll_pair:120 lcr_fll_group:120:GROUP_LANES=8 \
   lcr_fll_window:120:LANES=$(LAYOUT_LANES) lcr_fll_gate:120 lcr_fll_cordic:120
 EQUIV_PARTS_lcr_pll_error := lcr_pll_det:300
 EQUIV_PARTS_lcr_pll_filter := lcr_pll_comp:300:LANES=$(LAYOUT_LANES),SUM_W=17 \
-  lcr_pll_rows:300 lcr_pll_branch:300:SUM_W=17 lcr_pll_loop:300:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
+  lcr_pll_branch:300:SUM_W=17 lcr_pll_loop:300:LANES=$(LAYOUT_LANES) lcr_pll_seq:300
 EQUIV_PARTS_lcr_decide := lcr_lock_compare:300 lcr_lockdet:900:LANES=$(LAYOUT_LANES) \
   lcr_obuf:300:LANES=$(LAYOUT_LANES)
 
