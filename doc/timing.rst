@@ -86,6 +86,12 @@ sums as rows picked by registers. TP and TI are each one 61-bit adder tree, and 
 exponent shift comes after the sum. Shifting HP and HI at edge 7 instead made the trees
 92 bits wide, closed about 0.4 ns later and took 12,000 more cells.
 
+HP and HI are written out in the RTL as rows, one for each radix-4 digit of the prepared
+gain product, and synthesis adds those rows straight after the lane sum of S. Left to
+itself, it built a product of S whose end came later on the path from the lane
+sensitivities to HP and HI. The digits follow configuration alone, so recoding them at
+edge 7 stays off that path.
+
 The FLL carries no latency requirement, so work moved between its clocks without any
 signal that leaves it changing. Edge 7 holds sums over groups of eight lanes and edge 8
 adds the groups into the window. The solver takes ``|ZR|`` and ``|ZI|`` once and shares

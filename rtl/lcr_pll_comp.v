@@ -32,13 +32,15 @@ module lcr_pll_comp (
 
   localparam integer HS_PROD_W = SUM_W + LCR_KCOMP_W;
   localparam integer HS_RND_W = HS_PROD_W - 8;
+  localparam integer KCOMP_DIGITS = LCR_KCOMP_W / 2 + 1;
+  localparam integer ROW_W = SUM_W + 1;
   localparam integer PART_W = LCR_DSUM_W;
   localparam integer PART_DIGITS = PART_W / 2;
   localparam integer DQ_SUM_W = LCR_DQ_W + 2;
   localparam integer WEIGHT_W = LCR_DV_W + 4;
   localparam integer NU_SHIFT = 26 - $clog2(LANES);
 
-  localparam signed [HS_PROD_W-1:0] HS_HALF = 1 << 7;
+  localparam [HS_PROD_W-1:0] HS_HALF = 1 << 7;
   localparam signed [WEIGHT_W-1:0] NU_TERM_MAX = (1 << (LCR_DNU_W - 1)) - 1;
   localparam signed [WEIGHT_W-1:0] NU_TERM_MIN = -(1 << (LCR_DNU_W - 1));
 
@@ -56,15 +58,76 @@ module lcr_pll_comp (
   output reg [PART_DIGITS-1:0] pll_part_flip_s7;
 
   // HP and HI
+  // We write each product out as one row per radix-4 digit of the gain product, because
+  // synthesis then adds the rows straight after the lane sum, and its own product of S
+  // ended later. The digits come from configuration, so only S and the row choice lie on
+  // the path. A row is 0, S or 2S, inverted by the flip of a negative digit, with its sign
+  // bit inverted so that no row is sign-extended. The constant takes those sign bits back
+  // out, the flips complete each negation, and the gain product is unsigned, so the top
+  // digit takes only its last bit.
+  wire [2*KCOMP_DIGITS:0] pll_prop_bits = {
+    {(2 * KCOMP_DIGITS - LCR_KCOMP_W) {1'b0}}, pll_kcomp_prop, 1'b0
+  };
+  wire [2*KCOMP_DIGITS:0] pll_int_bits = {
+    {(2 * KCOMP_DIGITS - LCR_KCOMP_W) {1'b0}}, pll_kcomp_int, 1'b0
+  };
+  wire signed [ROW_W-1:0] pll_sens_once = {pll_sens_total[SUM_W-1], pll_sens_total};
+  wire signed [ROW_W-1:0] pll_sens_twice = {pll_sens_total, 1'b0};
+
   // Rounding drops the low bits of the biased products.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [HS_PROD_W-1:0] pll_prop_prod = pll_sens_total * $signed(
-      {1'b0, pll_kcomp_prop}
-  ) + HS_HALF;
-  wire signed [HS_PROD_W-1:0] pll_int_prod = pll_sens_total * $signed(
-      {1'b0, pll_kcomp_int}
-  ) + HS_HALF;
+  reg [HS_PROD_W-1:0] pll_prop_prod;
+  reg [HS_PROD_W-1:0] pll_int_prod;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg [HS_PROD_W-1:0] pll_row_signs;
+  reg [HS_PROD_W-1:0] pll_prop_flips;
+  reg [HS_PROD_W-1:0] pll_int_flips;
+  reg [ROW_W-1:0] pll_prop_row;
+  reg [ROW_W-1:0] pll_int_row;
+  reg pll_prop_one;
+  reg pll_prop_two;
+  reg pll_int_one;
+  reg pll_int_two;
+  integer gain_digit;
+
+  always @(*) begin
+    pll_row_signs  = {HS_PROD_W{1'b0}};
+    pll_prop_flips = {HS_PROD_W{1'b0}};
+    pll_int_flips  = {HS_PROD_W{1'b0}};
+    for (gain_digit = 0; gain_digit < KCOMP_DIGITS; gain_digit = gain_digit + 1) begin
+      if (ROW_W - 1 + 2 * gain_digit < HS_PROD_W) begin
+        pll_row_signs[ROW_W-1+2*gain_digit] = 1'b1;
+      end
+      pll_prop_flips[2*gain_digit] = pll_prop_bits[2*gain_digit+2];
+      pll_int_flips[2*gain_digit]  = pll_int_bits[2*gain_digit+2];
+    end
+
+    pll_prop_prod = HS_HALF - pll_row_signs + pll_prop_flips;
+    pll_int_prod  = HS_HALF - pll_row_signs + pll_int_flips;
+    for (gain_digit = 0; gain_digit < KCOMP_DIGITS; gain_digit = gain_digit + 1) begin
+      pll_prop_one = pll_prop_bits[2*gain_digit+1] ^ pll_prop_bits[2*gain_digit];
+      pll_prop_two = pll_prop_bits[2*gain_digit+2] ?
+          !pll_prop_bits[2*gain_digit+1] && !pll_prop_bits[2*gain_digit] :
+          pll_prop_bits[2*gain_digit+1] && pll_prop_bits[2*gain_digit];
+      pll_prop_row = pll_prop_one ? pll_sens_once :
+          pll_prop_two ? pll_sens_twice : {ROW_W{1'b0}};
+      pll_prop_row = pll_prop_row ^ {ROW_W{pll_prop_bits[2*gain_digit+2]}};
+      pll_prop_prod = pll_prop_prod + ({
+        {(HS_PROD_W - ROW_W) {1'b0}}, !pll_prop_row[ROW_W-1], pll_prop_row[ROW_W-2:0]
+      } << (2 * gain_digit));
+
+      pll_int_one = pll_int_bits[2*gain_digit+1] ^ pll_int_bits[2*gain_digit];
+      pll_int_two = pll_int_bits[2*gain_digit+2] ?
+          !pll_int_bits[2*gain_digit+1] && !pll_int_bits[2*gain_digit] :
+          pll_int_bits[2*gain_digit+1] && pll_int_bits[2*gain_digit];
+      pll_int_row = pll_int_one ? pll_sens_once :
+          pll_int_two ? pll_sens_twice : {ROW_W{1'b0}};
+      pll_int_row = pll_int_row ^ {ROW_W{pll_int_bits[2*gain_digit+2]}};
+      pll_int_prod = pll_int_prod + ({
+        {(HS_PROD_W - ROW_W) {1'b0}}, !pll_int_row[ROW_W-1], pll_int_row[ROW_W-2:0]
+      } << (2 * gain_digit));
+    end
+  end
 
   wire signed [LCR_HS_W-1:0] pll_prop_sens = {
     {(LCR_HS_W - HS_RND_W) {pll_prop_prod[HS_PROD_W-1]}}, pll_prop_prod[HS_PROD_W-1:8]
