@@ -110,11 +110,20 @@ typedef struct {
 } step_trace_t;
 
 enum {
-    CORNER_DV_SAT,
+    CORNER_DV_SAT_HIGH,
+    CORNER_DV_SAT_LOW,
+    CORNER_DV_LIMIT_HIGH,
+    CORNER_DV_LIMIT_LOW,
     CORNER_HP_DOMINATES,
     CORNER_NU_TERM_SAT,
     CORNER_DELTA_WRAP,
-    CORNER_NU_WRAP,
+    CORNER_DELTA_KP_E_MIN,
+    CORNER_DELTA_KP_E_MAX,
+    CORNER_NU_WRAP_UP,
+    CORNER_NU_WRAP_DOWN,
+    CORNER_NU_WRAP_UP_BIG_EXP,
+    CORNER_NU_WRAP_DOWN_BIG_EXP,
+    CORNER_NU_WRAP_SAT,
     CORNER_LINEAR_SAT,
     CORNER_I_MIN,
     CORNER_PRODUCTS_FULL,
@@ -139,7 +148,9 @@ enum {
     CORNER_FLL,
     CORNER_HOLDOVER,
     CORNER_HANDOFF,
-    CORNER_NU_CLAMP,
+    CORNER_HANDOFF_WRAP,
+    CORNER_NU_CLAMP_HIGH,
+    CORNER_NU_CLAMP_LOW,
     CORNER_HOLD_LIMIT,
     CORNER_FADE_RETURN,
     CORNER_HOLD_REACQUIRE,
@@ -149,11 +160,20 @@ enum {
 };
 
 static const char *const corner_name[CORNER_COUNT] = {
-    "dv saturated",
+    "dv saturated high",
+    "dv saturated low",
+    "dv of exactly 2^47 saturated",
+    "dv of exactly -2^47 kept",
     "HP D above 2^48",
     "integrator term clamped",
     "delta wrapped",
-    "nu wrapped",
+    "delta nonzero at KP_E 0",
+    "delta nonzero at KP_E 31",
+    "nu wrapped up, KI_E 29 or less",
+    "nu wrapped down, KI_E 29 or less",
+    "nu wrapped up, KI_E 30 or 31",
+    "nu wrapped down, KI_E 30 or 31",
+    "nu wrapped by a saturated dv",
     "linear detector saturated",
     "I = -512",
     "b and c at 8192",
@@ -178,12 +198,61 @@ static const char *const corner_name[CORNER_COUNT] = {
     "state FLL",
     "state HOLDOVER",
     "hand-off taken",
-    "integrator step clamped",
+    "hand-off wrapping nu",
+    "integrator step clamped high",
+    "integrator step clamped low",
     "holdover limit",
     "fade end returns",
     "reacquire deferred in holdover",
     "grace holds the unlock count",
     "hand-off behind a higher priority",
+};
+
+/* Corners that need every exponent of a range, counted per exponent. dv cannot saturate
+   below KI_E 21: through the ports |S| <= 2^17, COMP_M <= 1023, KI_M <= 4095, |E| <= 2^18
+   and |D| <= 5 * 2^21 + 2^23, so |TI| < 2^56, and saturation needs |TI 2^KI_E| of at least
+   2^76 - 2^28. */
+enum {
+    GROUP_KP_EXP,
+    GROUP_KI_EXP,
+    GROUP_DV_SAT_EXP,
+    GROUP_ROUND_CARRY,
+    GROUP_COUNT
+};
+
+#define EXP_COUNT 32
+#define DV_SAT_EXP_MIN 21
+
+typedef struct {
+    const char *name;
+    int first;
+    int last;
+} group_t;
+
+static const group_t group[GROUP_COUNT] = {
+    {"every KP_E used in a step", 0, 31},
+    {"every KI_E used in a step", 0, 31},
+    {"dv saturated at every KI_E 21..31", DV_SAT_EXP_MIN, 31},
+    {"rounding carry at every KI_E 0..28", 0, 28},
+};
+
+/* sample modes of a regime */
+enum {
+    SAMPLES_UNIFORM,
+    SAMPLES_EXTREME,
+    SAMPLES_BPSK,
+    SAMPLES_BPSK_TURNED,
+    SAMPLES_I_FULL,
+    SAMPLES_MIXED,
+    SAMPLES_SENS_FLOOR,
+    SAMPLES_EPS_4096
+};
+
+/* gains that a regime commits */
+enum {
+    GAINS_NONE,
+    GAINS_SATURATING,
+    GAINS_LIMIT
 };
 
 /* stimulus regime, redrawn at random intervals */
@@ -201,6 +270,8 @@ typedef struct {
     int scramble_percent;
     int fade_toggle;
     int handoff_per_mille;
+    int sign;
+    int gains;
 } regime_t;
 
 typedef struct {
@@ -212,6 +283,7 @@ typedef struct {
     reference_t ref;
     step_trace_t trace;
     long corner[CORNER_COUNT];
+    long group_count[GROUP_COUNT][EXP_COUNT];
     int prev_valid;
     int since_commit;
     int off_left;
@@ -328,16 +400,65 @@ static void scramble_shadow(lcr_fx_cfg_t *shadow, int fields)
     }
 }
 
+/* The loop runs on every valid slot of the regime: no reacquire, fade or commit of its
+   own, and a quick hand-off out of FLL. Its gains are committed once, at its start. */
+static void loop_regime(regime_t *r, int gains, int sample_mode, int valid_percent)
+{
+    r->left = 400 + (int)draw(800);
+    r->valid_percent = valid_percent;
+    r->gap_percent = 0;
+    r->sample_mode = sample_mode;
+    r->reacquire_per_mille = 0;
+    r->commit_per_mille = 0;
+    r->scramble_percent = 0;
+    r->fade_toggle = 0;
+    r->handoff_per_mille = 20;
+    r->sign = draw(2) ? 1 : -1;
+    r->gains = gains;
+}
+
+/* Saturating: with S = -2^17 and COMP_M = 1023, HP is -2^9 1023 KP_M. We pick KP so that
+   h, the dq that one unit of D brings through HP, lies just below 1/9. The five dq then
+   settle at h 2^23 / (1 - 5 h), 0.91 to 0.99 of 2^21, and D near its limit without wrapping
+   delta, so dv saturates even at KI_E 21.
+   Limit: D is 0 on a valid slot after five invalid ones, so TI = 2^17 KI_M E. KI 2048 at
+   KI_E 31 and E = +-2^17 from the linear detector give dv = +-2^47 exactly, of which only
+   the top one saturates. */
+static void load_gains(uint32_t *reg, int gains)
+{
+    uint32_t kp_e, kp_m, ki_e, ki_m;
+
+    if (gains == GAINS_LIMIT) {
+        reg[LCR_FX_CFG_KI_ACQ] = 31u << 16 | 2048u;
+        reg[LCR_FX_CFG_KI_TRK] = 31u << 16 | 2048u;
+        reg[LCR_FX_CFG_LOOP] |= 3u;             /* linear detector, FLL disabled */
+        return;
+    }
+    kp_e = 5 + draw(4);
+    kp_m = (uint32_t)(((uint64_t)1 << (39 - kp_e)) * (960u + draw(36)) / (9000ull * 512u * 1023u));
+    ki_e = draw(3) ? DV_SAT_EXP_MIN + draw(2) : DV_SAT_EXP_MIN + draw(EXP_COUNT - DV_SAT_EXP_MIN);
+    ki_m = 4095u - draw(64);
+    reg[LCR_FX_CFG_KP_ACQ] = kp_e << 16 | kp_m;
+    reg[LCR_FX_CFG_KP_TRK] = kp_e << 16 | kp_m;
+    reg[LCR_FX_CFG_KI_ACQ] = ki_e << 16 | ki_m;
+    reg[LCR_FX_CFG_KI_TRK] = ki_e << 16 | ki_m;
+    reg[LCR_FX_CFG_COMP] = 1023u;
+    reg[LCR_FX_CFG_LOOP] |= 2u;                 /* FLL disabled */
+    if (draw(2))
+        reg[LCR_FX_CFG_FREQ_CLAMP] = 0x7FFFFFFFu;
+}
+
 static void new_regime(void)
 {
     regime_t *r = &bench.regime;
     static const int valid_choice[] = {100, 100, 97, 90, 60, 20};
     static const int amplitude_choice[] = {8, 64, 64, 128, 300, 511};
+    uint32_t pick;
 
     r->left = 50 + (int)draw(1500);
     r->valid_percent = valid_choice[draw(6)];
     r->gap_percent = (int)draw(4) * 30;
-    r->sample_mode = (int)draw(6);
+    r->sample_mode = (int)draw(SAMPLES_MIXED + 1);
     r->amplitude = amplitude_choice[draw(6)];
     r->noise = draw(2) ? 1 + (int)draw(4) : (int)draw(64);
     r->lock_toggle = (int)draw(4) == 0 ? 200 : (int)draw(30);
@@ -347,9 +468,16 @@ static void new_regime(void)
     r->scramble_percent = (int)draw(5);
     r->fade_toggle = draw(3) ? 0 : 1 + (int)draw(8);
     r->handoff_per_mille = draw(2) ? 2 + (int)draw(20) : 0;
+    r->gains = GAINS_NONE;
+    pick = draw(20);
+    if (pick < 2)
+        loop_regime(r, GAINS_SATURATING, SAMPLES_SENS_FLOOR, 100);
+    else if (pick < 3)
+        loop_regime(r, GAINS_LIMIT, SAMPLES_EPS_4096, 20);
 }
 
-/* Sample pairs: uniform, extremes, low-noise BPSK at a common phase, and a mix. */
+/* Sample pairs: uniform, extremes, low-noise BPSK at a common phase, a mix, and the two
+   fixed patterns of the loop regimes. */
 static void draw_samples(void)
 {
     const regime_t *r = &bench.regime;
@@ -361,24 +489,33 @@ static void draw_samples(void)
 
     for (int k = 0; k < bench.lanes; k++) {
         int i, q;
-        int mode = r->sample_mode == 5 ? (int)draw(5) : r->sample_mode;
+        int mode = r->sample_mode == SAMPLES_MIXED ? (int)draw(5) : r->sample_mode;
 
         switch (mode) {
-        case 0:
+        case SAMPLES_UNIFORM:
             i = (int)draw(1024) - 512;
             q = (int)draw(1024) - 512;
             break;
-        case 1:
+        case SAMPLES_EXTREME:
             i = extreme[draw(8)];
             q = extreme[draw(8)];
             break;
-        case 2:
-        case 3: {
+        case SAMPLES_SENS_FLOOR:
+            /* s = -4096 for |I| <= 5, and I of one sign gives E a sign to grow from */
+            i = r->sign * (4 + (int)draw(2));
+            q = -512;
+            break;
+        case SAMPLES_EPS_4096:
+            i = 256;
+            q = r->sign * 256;
+            break;
+        case SAMPLES_BPSK:
+        case SAMPLES_BPSK_TURNED: {
             int sign = draw(2) ? 1 : -1;
             int a = sign * along, b = sign * across;
             int noise_i = (int)draw(2 * r->noise + 1) - r->noise;
             int noise_q = (int)draw(2 * r->noise + 1) - r->noise;
-            if (mode == 3)
+            if (mode == SAMPLES_BPSK_TURNED)
                 turn = 1;
             i = turn == 0 ? a : (turn == 1 ? -b : (turn == 2 ? -a : b));
             q = turn == 0 ? b : (turn == 1 ? a : (turn == 2 ? -b : -a));
@@ -468,11 +605,16 @@ static void draw_slot(void)
 static void draw_commit(void)
 {
     stimulus_t *in = &bench.in;
-    const regime_t *r = &bench.regime;
+    regime_t *r = &bench.regime;
 
     in->commit = 0;
     bench.since_commit++;
-    if (bench.since_commit >= COMMIT_SPACING && chance_per_mille(r->commit_per_mille)) {
+    if (r->gains != GAINS_NONE && bench.since_commit >= COMMIT_SPACING) {
+        in->commit = 1;
+        bench.since_commit = 0;
+        load_gains(in->shadow.reg, r->gains);
+        r->gains = GAINS_NONE;
+    } else if (bench.since_commit >= COMMIT_SPACING && chance_per_mille(r->commit_per_mille)) {
         in->commit = 1;
         bench.since_commit = 0;
         if (draw(5))
@@ -756,6 +898,7 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
 {
     const uint32_t *cfg;
     int gear, trk, enabled;
+    int ki_e = 0, saturated = 0;
     int32_t delta = 0;
     int64_t nu_step = 0;
 
@@ -779,11 +922,13 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
         uint32_t kp = cfg[trk ? LCR_FX_CFG_KP_TRK : LCR_FX_CFG_KP_ACQ];
         uint32_t ki = cfg[trk ? LCR_FX_CFG_KI_TRK : LCR_FX_CFG_KI_ACQ];
         int kp_e = (int)lcr_fx_field(kp, 16, 5);
-        int ki_e = (int)lcr_fx_field(ki, 16, 5);
         int64_t dsum = reference_dsum(cur, &bench.trace.nu_term);
         int64_t tp = (int64_t)(kp & MANT_MASK) * cur->error_sum * 131072 - cur->hp * dsum;
         int64_t ti = (int64_t)(ki & MANT_MASK) * cur->error_sum * 131072 - cur->hi * dsum;
-        int64_t dv = reference_scale(ti, ki_e);
+        int64_t dv;
+
+        ki_e = (int)lcr_fx_field(ki, 16, 5);
+        dv = reference_scale(ti, ki_e);
 
         bench.trace.ran = 1;
         bench.trace.error_sum = cur->error_sum;
@@ -798,8 +943,22 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
         nu_step = reference_sat(dv, 48);
 
         /* corners of this step */
-        if (nu_step != dv)
-            bench.corner[CORNER_DV_SAT]++;
+        bench.group_count[GROUP_KP_EXP][kp_e]++;
+        bench.group_count[GROUP_KI_EXP][ki_e]++;
+        saturated = nu_step != dv;
+        if (saturated)
+            bench.group_count[GROUP_DV_SAT_EXP][ki_e]++;
+        if (dv > nu_step)
+            bench.corner[CORNER_DV_SAT_HIGH]++;
+        if (dv < nu_step)
+            bench.corner[CORNER_DV_SAT_LOW]++;
+        if (dv == (int64_t)1 << 47)
+            bench.corner[CORNER_DV_LIMIT_HIGH]++;
+        if (dv == -((int64_t)1 << 47))
+            bench.corner[CORNER_DV_LIMIT_LOW]++;
+        /* bit 28 of TI 2^KI_E set, so the rounding carries into bit 29 */
+        if (ki_e < 29 && (((uint64_t)ti >> (28 - ki_e)) & 1u))
+            bench.group_count[GROUP_ROUND_CARRY][ki_e]++;
         if (reference_magnitude_bits(cur->hp * dsum) > 48)
             bench.corner[CORNER_HP_DOMINATES]++;
         if (kp_e >= 29 || ki_e >= 29)
@@ -808,8 +967,10 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
             bench.corner[CORNER_RESET_GAINS]++;
         if (reference_scale(tp, kp_e) != (int64_t)delta)
             bench.corner[CORNER_DELTA_WRAP]++;
-        if (enabled && cur->nu + nu_step != reference_wrap(cur->nu + nu_step, 48))
-            bench.corner[CORNER_NU_WRAP]++;
+        if (kp_e == 0 && delta != 0)
+            bench.corner[CORNER_DELTA_KP_E_MIN]++;
+        if (kp_e == 31 && delta != 0)
+            bench.corner[CORNER_DELTA_KP_E_MAX]++;
         if ((bench.slot_valid_history & 0x1Fu) != 0x1Fu && (bench.slot_valid_history & 0x1Fu))
             bench.corner[CORNER_HISTORY_HOLE]++;
         if (gear == GEAR_ACQ && cur->state == LCR_FX_ST_TRACK)
@@ -831,19 +992,31 @@ static void loop_step(const reference_t *cur, const stimulus_t *in, reference_t 
         next->nu = 0;
     } else if (handoff_ack(cur, in)) {
         /* the hand-off is not clamped, because f_fll already was */
-        next->nu = lcr_fx_wrap(cur->nu + ((int64_t)in->f_fll + in->handoff_step) * 65536, 48);
+        int64_t sum = cur->nu + ((int64_t)in->f_fll + in->handoff_step) * 65536;
+
+        next->nu = lcr_fx_wrap(sum, 48);
+        if (next->nu != sum)
+            bench.corner[CORNER_HANDOFF_WRAP]++;
     } else if (cur->s7.valid && in_loop(cur->state)) {
         uint32_t clamp = cfg[LCR_FX_CFG_FREQ_CLAMP];
         int64_t total = lcr_fx_asr(cur->nu, 16) + in->f_fll;
+        int64_t sum = cur->nu + nu_step;
 
-        if (total > (int64_t)clamp)
+        if (total > (int64_t)clamp) {
             next->nu = lcr_fx_wrap(((int64_t)clamp - in->f_fll) * 65536, 48);
-        else if (total < -(int64_t)clamp)
+            bench.corner[CORNER_NU_CLAMP_HIGH]++;
+        } else if (total < -(int64_t)clamp) {
             next->nu = lcr_fx_wrap((-(int64_t)clamp - in->f_fll) * 65536, 48);
-        else
-            next->nu = lcr_fx_wrap(cur->nu + nu_step, 48);
-        if (total > (int64_t)clamp || total < -(int64_t)clamp)
-            bench.corner[CORNER_NU_CLAMP]++;
+            bench.corner[CORNER_NU_CLAMP_LOW]++;
+        } else {
+            next->nu = lcr_fx_wrap(sum, 48);
+            if (next->nu < sum)
+                bench.corner[ki_e < 30 ? CORNER_NU_WRAP_UP : CORNER_NU_WRAP_UP_BIG_EXP]++;
+            else if (next->nu > sum)
+                bench.corner[ki_e < 30 ? CORNER_NU_WRAP_DOWN : CORNER_NU_WRAP_DOWN_BIG_EXP]++;
+            if (next->nu != sum && saturated)
+                bench.corner[CORNER_NU_WRAP_SAT]++;
+        }
     }
     next->gear_trk = trk;
 
@@ -1195,7 +1368,8 @@ void lcr_pll_tb_explain(void)
            in->shadow.reg[LCR_FX_CFG_KI_TRK], in->shadow.reg[LCR_FX_CFG_COMP]);
 }
 
-/* Prints how often each corner was reached and returns the number never reached. */
+/* Prints how often each corner was reached and returns the number never reached. A group
+   counts as reached when every exponent of its range was, and shows its least count. */
 int lcr_pll_tb_corners(void)
 {
     int missed = 0;
@@ -1203,6 +1377,21 @@ int lcr_pll_tb_corners(void)
     for (int c = 0; c < CORNER_COUNT; c++) {
         printf("corner %-36s %ld\n", corner_name[c], bench.corner[c]);
         if (bench.corner[c] == 0)
+            missed++;
+    }
+    for (int g = 0; g < GROUP_COUNT; g++) {
+        const long *count = bench.group_count[g];
+        long least = count[group[g].first];
+
+        for (int e = group[g].first; e <= group[g].last; e++)
+            if (count[e] < least)
+                least = count[e];
+        printf("corner %-36s %ld\n", group[g].name, least);
+        printf("exponents");
+        for (int e = 0; e < EXP_COUNT; e++)
+            printf(" %d:%ld", e, count[e]);
+        printf("\n");
+        if (least == 0)
             missed++;
     }
     return missed;
