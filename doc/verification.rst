@@ -119,6 +119,21 @@ bench also measures the estimator's bias and spread against a double-precision
 squared-differential estimator for windows of 2^8 to 2^14 symbols, and the coherence
 gate on clean signals and on noise.
 
+A seed of the lcr_pll bench fails when one of its corners was never reached. For the loop
+filter these include every KP_E and every KI_E in a loop step, dv saturated high and low
+and at every KI_E from 21 to 31, dv at exactly 2^47 and -2^47, the rounding carry into
+bit 29 of ``TI 2^KI_E`` at every KI_E below 29, nu wrapped both ways at KI_E 29 or less
+and at 30 or 31, the integrator step clamped high and low, and a hand-off that wraps nu.
+Two regimes of the bench serve them. One holds S at its floor with gains that settle D
+just below its limit, and the other gives valid slots after five invalid ones, where D
+is 0 and TI is set by E alone.
+
+dv cannot saturate below KI_E 21 through the ports of lcr_pll, because |S| <= 2^17,
+|E| <= 2^18 and |D| <= 9 2^21 keep |TI| below 2^56, so the bench asks for no saturation
+there. For the same reason TI and TP never come near the 61 bits that
+``architecture.rst`` allows. The bench does not reach a dv that only the rounding carry
+lifts onto 2^47, which needs ``TI 2^KI_E`` within 2^28 below 2^76 and so an exact D.
+
 A run that fails today stays in the suite. It is named in ``TB_KNOWN_FAIL`` in
 ``dv/tb/tb.mk`` and in the README's known issues, and ``make test-top`` reports it apart
 from the others. Beside the list, ``dv/tb/tb.mk`` holds the first FAIL line of each listed
