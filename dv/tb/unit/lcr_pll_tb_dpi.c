@@ -436,7 +436,7 @@ static void load_gains(uint32_t *reg, int gains)
     }
     kp_e = 5 + draw(4);
     kp_m = (uint32_t)(((uint64_t)1 << (39 - kp_e)) * (960u + draw(36)) / (9000ull * 512u * 1023u));
-    ki_e = draw(3) ? DV_SAT_EXP_MIN + draw(2) : DV_SAT_EXP_MIN + draw(EXP_COUNT - DV_SAT_EXP_MIN);
+    ki_e = DV_SAT_EXP_MIN + draw(EXP_COUNT - DV_SAT_EXP_MIN);
     ki_m = 4095u - draw(64);
     reg[LCR_FX_CFG_KP_ACQ] = kp_e << 16 | kp_m;
     reg[LCR_FX_CFG_KP_TRK] = kp_e << 16 | kp_m;
@@ -470,9 +470,9 @@ static void new_regime(void)
     r->handoff_per_mille = draw(2) ? 2 + (int)draw(20) : 0;
     r->gains = GAINS_NONE;
     pick = draw(20);
-    if (pick < 2)
+    if (pick < 3)
         loop_regime(r, GAINS_SATURATING, SAMPLES_SENS_FLOOR, 100);
-    else if (pick < 3)
+    else if (pick < 4)
         loop_regime(r, GAINS_LIMIT, SAMPLES_EPS_4096, 20);
 }
 
