@@ -21,6 +21,7 @@ rtl/lcr_fll.v
 rtl/lcr_pll_det.v
 rtl/lcr_pll_comp.v
 rtl/lcr_carry_save.v
+rtl/lcr_pll_digits.v
 rtl/lcr_pll_rows.v
 rtl/lcr_pll_branch.v
 rtl/lcr_pll_loop.v

@@ -41,24 +41,14 @@ module lcr_pll_branch (
 
   // Each row's sign bit is inverted, which adds 2^k for its top place k, so the constant
   // row holds minus the sum of those.
-  function [TREE_W-1:0] sign_bias;
-    input integer err_w;
-    integer digit;
-    begin
-      sign_bias = {TREE_W{1'b0}};
-      for (digit = 0; digit < GAIN_DIGITS; digit = digit + 1) begin
-        sign_bias = sign_bias - (TREE_ONE << (LCR_COMP_SHIFT + 2 * digit + err_w));
-      end
-      for (digit = 0; digit < PART_DIGITS; digit = digit + 1) begin
-        sign_bias = sign_bias - (TREE_ONE << (2 * digit + LCR_HS_W));
-      end
-      for (digit = 0; digit < DQ_DIGITS; digit = digit + 1) begin
-        sign_bias = sign_bias - (TREE_ONE << (2 * digit + LCR_HS_W));
-      end
-    end
-  endfunction
-
-  localparam [TREE_W-1:0] SIGN_BIAS = sign_bias(SUM_W);
+  localparam [TREE_W-1:0] ERR_SIGNS = {
+    {(TREE_W - 2 * GAIN_DIGITS) {1'b0}}, {GAIN_DIGITS{2'b01}}
+  } << (LCR_COMP_SHIFT + SUM_W);
+  localparam [TREE_W-1:0] PART_SIGNS = {
+    {(TREE_W - 2 * PART_DIGITS) {1'b0}}, {PART_DIGITS{2'b01}}
+  } << LCR_HS_W;
+  localparam [TREE_W-1:0] DQ_SIGNS = {{(TREE_W - 2 * DQ_DIGITS) {1'b0}}, {DQ_DIGITS{2'b01}}} << LCR_HS_W;
+  localparam [TREE_W-1:0] SIGN_BIAS = -(ERR_SIGNS + PART_SIGNS + DQ_SIGNS);
 
   input [GAIN_DIGITS-1:0] pll_gain_one_s7;
   input [GAIN_DIGITS-1:0] pll_gain_two_s7;
@@ -75,9 +65,9 @@ module lcr_pll_branch (
   output [LEFT*TREE_W-1:0] pll_branch_rows;
 
   // rows of the error product, -part and -dq
-  wire [GAIN_DIGITS*ERR_ROW_W-1:0] pll_err_rows;
+  wire [  GAIN_DIGITS*ERR_ROW_W-1:0] pll_err_rows;
   wire [PART_DIGITS*SCALE_ROW_W-1:0] pll_part_rows;
-  wire [DQ_DIGITS*SCALE_ROW_W-1:0] pll_dq_rows;
+  wire [  DQ_DIGITS*SCALE_ROW_W-1:0] pll_dq_rows;
 
   lcr_pll_rows #(
       .SCALE_W(SUM_W),

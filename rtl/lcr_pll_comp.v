@@ -58,74 +58,82 @@ module lcr_pll_comp (
   output reg [PART_DIGITS-1:0] pll_part_flip_s7;
 
   // HP and HI
-  // We write each product out as one row per radix-4 digit of the gain product, because
-  // synthesis then adds the rows straight after the lane sum, and its own product of S
-  // ended later. The digits come from configuration, so only S and the row choice lie on
-  // the path. A row is 0, S or 2S, inverted by the flip of a negative digit, with its sign
-  // bit inverted so that no row is sign-extended. The constant takes those sign bits back
-  // out, the flips complete each negation, and the gain product is unsigned, so the top
-  // digit takes only its last bit.
-  wire [2*KCOMP_DIGITS:0] pll_prop_bits = {
-    {(2 * KCOMP_DIGITS - LCR_KCOMP_W) {1'b0}}, pll_kcomp_prop, 1'b0
-  };
-  wire [2*KCOMP_DIGITS:0] pll_int_bits = {
-    {(2 * KCOMP_DIGITS - LCR_KCOMP_W) {1'b0}}, pll_kcomp_int, 1'b0
-  };
-  wire signed [ROW_W-1:0] pll_sens_once = {pll_sens_total[SUM_W-1], pll_sens_total};
-  wire signed [ROW_W-1:0] pll_sens_twice = {pll_sens_total, 1'b0};
+  // We write each product out as the radix-4 rows of the gain product's digits, because
+  // synthesis then adds the rows straight after the lane sum, where its own product of S
+  // ended later. The digits come from configuration, so only S and the row pick lie on
+  // the path. The constant takes back the inverted sign bits of the rows, and the flips
+  // complete each negation.
+  localparam [HS_PROD_W-1:0] ROW_SIGNS = {
+    {(HS_PROD_W - 2 * KCOMP_DIGITS) {1'b0}}, {KCOMP_DIGITS{2'b01}}
+  } << (ROW_W - 1);
+  localparam [HS_PROD_W-1:0] PROD_BIAS = HS_HALF - ROW_SIGNS;
+
+  wire [KCOMP_DIGITS-1:0] pll_prop_one;
+  wire [KCOMP_DIGITS-1:0] pll_prop_two;
+  wire [KCOMP_DIGITS-1:0] pll_prop_minus;
+  wire [KCOMP_DIGITS-1:0] pll_int_one;
+  wire [KCOMP_DIGITS-1:0] pll_int_two;
+  wire [KCOMP_DIGITS-1:0] pll_int_minus;
+  wire [KCOMP_DIGITS*ROW_W-1:0] pll_prop_rows;
+  wire [KCOMP_DIGITS*ROW_W-1:0] pll_int_rows;
+
+  lcr_pll_digits #(
+      .DIGITS(KCOMP_DIGITS)
+  ) u_prop_digits (
+      .pll_value      ({{(2 * KCOMP_DIGITS - LCR_KCOMP_W) {1'b0}}, pll_kcomp_prop}),
+      .pll_digit_one  (pll_prop_one),
+      .pll_digit_two  (pll_prop_two),
+      .pll_digit_minus(pll_prop_minus)
+  );
+
+  lcr_pll_digits #(
+      .DIGITS(KCOMP_DIGITS)
+  ) u_int_digits (
+      .pll_value      ({{(2 * KCOMP_DIGITS - LCR_KCOMP_W) {1'b0}}, pll_kcomp_int}),
+      .pll_digit_one  (pll_int_one),
+      .pll_digit_two  (pll_int_two),
+      .pll_digit_minus(pll_int_minus)
+  );
+
+  lcr_pll_rows #(
+      .SCALE_W(SUM_W),
+      .DIGITS (KCOMP_DIGITS)
+  ) u_prop_rows (
+      .pll_scale     (pll_sens_total),
+      .pll_digit_one (pll_prop_one),
+      .pll_digit_two (pll_prop_two),
+      .pll_digit_flip(pll_prop_minus),
+      .pll_rows      (pll_prop_rows)
+  );
+
+  lcr_pll_rows #(
+      .SCALE_W(SUM_W),
+      .DIGITS (KCOMP_DIGITS)
+  ) u_int_rows (
+      .pll_scale     (pll_sens_total),
+      .pll_digit_one (pll_int_one),
+      .pll_digit_two (pll_int_two),
+      .pll_digit_flip(pll_int_minus),
+      .pll_rows      (pll_int_rows)
+  );
 
   // Rounding drops the low bits of the biased products.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HS_PROD_W-1:0] pll_prop_prod;
   reg [HS_PROD_W-1:0] pll_int_prod;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [HS_PROD_W-1:0] pll_row_signs;
-  reg [HS_PROD_W-1:0] pll_prop_flips;
-  reg [HS_PROD_W-1:0] pll_int_flips;
-  reg [ROW_W-1:0] pll_prop_row;
-  reg [ROW_W-1:0] pll_int_row;
-  reg pll_prop_one;
-  reg pll_prop_two;
-  reg pll_int_one;
-  reg pll_int_two;
   integer gain_digit;
 
   always @(*) begin
-    pll_row_signs  = {HS_PROD_W{1'b0}};
-    pll_prop_flips = {HS_PROD_W{1'b0}};
-    pll_int_flips  = {HS_PROD_W{1'b0}};
+    pll_prop_prod = PROD_BIAS;
+    pll_int_prod  = PROD_BIAS;
     for (gain_digit = 0; gain_digit < KCOMP_DIGITS; gain_digit = gain_digit + 1) begin
-      if (ROW_W - 1 + 2 * gain_digit < HS_PROD_W) begin
-        pll_row_signs[ROW_W-1+2*gain_digit] = 1'b1;
-      end
-      pll_prop_flips[2*gain_digit] = pll_prop_bits[2*gain_digit+2];
-      pll_int_flips[2*gain_digit]  = pll_int_bits[2*gain_digit+2];
-    end
-
-    pll_prop_prod = HS_HALF - pll_row_signs + pll_prop_flips;
-    pll_int_prod  = HS_HALF - pll_row_signs + pll_int_flips;
-    for (gain_digit = 0; gain_digit < KCOMP_DIGITS; gain_digit = gain_digit + 1) begin
-      pll_prop_one = pll_prop_bits[2*gain_digit+1] ^ pll_prop_bits[2*gain_digit];
-      pll_prop_two = pll_prop_bits[2*gain_digit+2] ?
-          !pll_prop_bits[2*gain_digit+1] && !pll_prop_bits[2*gain_digit] :
-          pll_prop_bits[2*gain_digit+1] && pll_prop_bits[2*gain_digit];
-      pll_prop_row = pll_prop_one ? pll_sens_once :
-          pll_prop_two ? pll_sens_twice : {ROW_W{1'b0}};
-      pll_prop_row = pll_prop_row ^ {ROW_W{pll_prop_bits[2*gain_digit+2]}};
-      pll_prop_prod = pll_prop_prod + ({
-        {(HS_PROD_W - ROW_W) {1'b0}}, !pll_prop_row[ROW_W-1], pll_prop_row[ROW_W-2:0]
-      } << (2 * gain_digit));
-
-      pll_int_one = pll_int_bits[2*gain_digit+1] ^ pll_int_bits[2*gain_digit];
-      pll_int_two = pll_int_bits[2*gain_digit+2] ?
-          !pll_int_bits[2*gain_digit+1] && !pll_int_bits[2*gain_digit] :
-          pll_int_bits[2*gain_digit+1] && pll_int_bits[2*gain_digit];
-      pll_int_row = pll_int_one ? pll_sens_once :
-          pll_int_two ? pll_sens_twice : {ROW_W{1'b0}};
-      pll_int_row = pll_int_row ^ {ROW_W{pll_int_bits[2*gain_digit+2]}};
-      pll_int_prod = pll_int_prod + ({
-        {(HS_PROD_W - ROW_W) {1'b0}}, !pll_int_row[ROW_W-1], pll_int_row[ROW_W-2:0]
-      } << (2 * gain_digit));
+      pll_prop_prod = pll_prop_prod +
+          ({{(HS_PROD_W - ROW_W) {1'b0}}, pll_prop_rows[gain_digit*ROW_W+:ROW_W]} << (2 * gain_digit)) +
+          ({{(HS_PROD_W - 1) {1'b0}}, pll_prop_minus[gain_digit]} << (2 * gain_digit));
+      pll_int_prod = pll_int_prod +
+          ({{(HS_PROD_W - ROW_W) {1'b0}}, pll_int_rows[gain_digit*ROW_W+:ROW_W]} << (2 * gain_digit)) +
+          ({{(HS_PROD_W - 1) {1'b0}}, pll_int_minus[gain_digit]} << (2 * gain_digit));
     end
   end
 
@@ -187,10 +195,19 @@ module lcr_pll_comp (
       {{(PART_W - DQ_SUM_W) {pll_dq_sum[DQ_SUM_W-1]}}, pll_dq_sum} +
       {{(PART_W - LCR_DNU_W) {pll_nu_term[LCR_DNU_W-1]}}, pll_nu_term};
 
-  // Booth recoding of -part
-  // A digit of 0 may carry the flip, and its row of ones and the flip bit then cancel.
-  wire [PART_W:0] pll_part_bits = {pll_dq_part, 1'b0};
-  integer digit;
+  // radix-4 digits of -part
+  wire [PART_DIGITS-1:0] pll_part_one;
+  wire [PART_DIGITS-1:0] pll_part_two;
+  wire [PART_DIGITS-1:0] pll_part_minus;
+
+  lcr_pll_digits #(
+      .DIGITS(PART_DIGITS)
+  ) u_part_digits (
+      .pll_value      (pll_dq_part),
+      .pll_digit_one  (pll_part_one),
+      .pll_digit_two  (pll_part_two),
+      .pll_digit_minus(pll_part_minus)
+  );
 
   // edge 7
   always @(posedge clk or negedge rst_n) begin
@@ -203,13 +220,9 @@ module lcr_pll_comp (
     end else begin
       pll_prop_scale_s7 <= pll_prop_sens;
       pll_int_scale_s7  <= pll_int_sens;
-      for (digit = 0; digit < PART_DIGITS; digit = digit + 1) begin
-        pll_part_one_s7[digit] <= pll_part_bits[2*digit+1] ^ pll_part_bits[2*digit];
-        pll_part_two_s7[digit] <= pll_part_bits[2*digit+2] ?
-            !pll_part_bits[2*digit+1] && !pll_part_bits[2*digit] :
-            pll_part_bits[2*digit+1] && pll_part_bits[2*digit];
-        pll_part_flip_s7[digit] <= !pll_part_bits[2*digit+2];
-      end
+      pll_part_one_s7   <= pll_part_one;
+      pll_part_two_s7   <= pll_part_two;
+      pll_part_flip_s7  <= ~pll_part_minus;
     end
   end
 

@@ -84,23 +84,6 @@ module lcr_pll_loop (
   localparam signed [LCR_DV_W-1:0] DV_MAX = {1'b0, {(LCR_DV_W - 1) {1'b1}}};
   localparam signed [LCR_DV_W-1:0] DV_MIN = {1'b1, {(LCR_DV_W - 1) {1'b0}}};
 
-  // radix-4 digits of an unsigned mantissa as {flip, two, one}, with the flip on the
-  // negative digits
-  function [3*GAIN_DIGITS-1:0] gain_digits;
-    input [LCR_KMANT_W-1:0] mant;
-    reg [2*GAIN_DIGITS:0] bits;
-    integer digit;
-    begin
-      bits = {{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, mant, 1'b0};
-      for (digit = 0; digit < GAIN_DIGITS; digit = digit + 1) begin
-        gain_digits[digit] = bits[2*digit+1] ^ bits[2*digit];
-        gain_digits[GAIN_DIGITS+digit] = bits[2*digit+2] ?
-            !bits[2*digit+1] && !bits[2*digit] : bits[2*digit+1] && bits[2*digit];
-        gain_digits[2*GAIN_DIGITS+digit] = bits[2*digit+2];
-      end
-    end
-  endfunction
-
   input clk;
   input rst_n;
   input signed [SUM_W-1:0] pll_err_sum_s7;
@@ -242,28 +225,86 @@ module lcr_pll_loop (
       pll_trk_next ? pll_kcomp_i_trk_used : pll_kcomp_i_acq_used;
 
   // edge 7 registers
-  // The mantissas are kept as radix-4 digits of M, so that edge 8 picks the error product's
-  // rows straight from registers, as it does for D.
+  // The mantissas are kept as radix-4 digits, so that edge 8 picks the error product's
+  // rows straight from registers, as it does for D. The reset digits come from the same
+  // recoding of the reset mantissas.
+  wire [GAIN_DIGITS-1:0] pll_kp_one_pick;
+  wire [GAIN_DIGITS-1:0] pll_kp_two_pick;
+  wire [GAIN_DIGITS-1:0] pll_kp_minus_pick;
+  wire [GAIN_DIGITS-1:0] pll_ki_one_pick;
+  wire [GAIN_DIGITS-1:0] pll_ki_two_pick;
+  wire [GAIN_DIGITS-1:0] pll_ki_minus_pick;
+  wire [GAIN_DIGITS-1:0] pll_kp_one_rst;
+  wire [GAIN_DIGITS-1:0] pll_kp_two_rst;
+  wire [GAIN_DIGITS-1:0] pll_kp_minus_rst;
+  wire [GAIN_DIGITS-1:0] pll_ki_one_rst;
+  wire [GAIN_DIGITS-1:0] pll_ki_two_rst;
+  wire [GAIN_DIGITS-1:0] pll_ki_minus_rst;
+
+  lcr_pll_digits #(
+      .DIGITS(GAIN_DIGITS)
+  ) u_kp_digits (
+      .pll_value      ({{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, pll_kp_mant_pick}),
+      .pll_digit_one  (pll_kp_one_pick),
+      .pll_digit_two  (pll_kp_two_pick),
+      .pll_digit_minus(pll_kp_minus_pick)
+  );
+
+  lcr_pll_digits #(
+      .DIGITS(GAIN_DIGITS)
+  ) u_ki_digits (
+      .pll_value      ({{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, pll_ki_mant_pick}),
+      .pll_digit_one  (pll_ki_one_pick),
+      .pll_digit_two  (pll_ki_two_pick),
+      .pll_digit_minus(pll_ki_minus_pick)
+  );
+
+  lcr_pll_digits #(
+      .DIGITS(GAIN_DIGITS)
+  ) u_kp_reset_digits (
+      .pll_value      ({{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, KP_ACQ_MANT_RST}),
+      .pll_digit_one  (pll_kp_one_rst),
+      .pll_digit_two  (pll_kp_two_rst),
+      .pll_digit_minus(pll_kp_minus_rst)
+  );
+
+  lcr_pll_digits #(
+      .DIGITS(GAIN_DIGITS)
+  ) u_ki_reset_digits (
+      .pll_value      ({{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, KI_ACQ_MANT_RST}),
+      .pll_digit_one  (pll_ki_one_rst),
+      .pll_digit_two  (pll_ki_two_rst),
+      .pll_digit_minus(pll_ki_minus_rst)
+  );
+
   reg [GAIN_DIGITS-1:0] pll_kp_one_s7;
   reg [GAIN_DIGITS-1:0] pll_kp_two_s7;
   reg [GAIN_DIGITS-1:0] pll_kp_flip_s7;
-  reg [LCR_KEXP_W-1:0] pll_kp_exp_s7;
+  reg [ LCR_KEXP_W-1:0] pll_kp_exp_s7;
   reg [GAIN_DIGITS-1:0] pll_ki_one_s7;
   reg [GAIN_DIGITS-1:0] pll_ki_two_s7;
   reg [GAIN_DIGITS-1:0] pll_ki_flip_s7;
-  reg [LCR_KEXP_W-1:0] pll_ki_exp_s7;
+  reg [ LCR_KEXP_W-1:0] pll_ki_exp_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      {pll_kp_flip_s7, pll_kp_two_s7, pll_kp_one_s7} <= gain_digits(KP_ACQ_MANT_RST);
-      pll_kp_exp_s7 <= KP_ACQ_EXP_RST;
-      {pll_ki_flip_s7, pll_ki_two_s7, pll_ki_one_s7} <= gain_digits(KI_ACQ_MANT_RST);
-      pll_ki_exp_s7 <= KI_ACQ_EXP_RST;
+      pll_kp_one_s7  <= pll_kp_one_rst;
+      pll_kp_two_s7  <= pll_kp_two_rst;
+      pll_kp_flip_s7 <= pll_kp_minus_rst;
+      pll_kp_exp_s7  <= KP_ACQ_EXP_RST;
+      pll_ki_one_s7  <= pll_ki_one_rst;
+      pll_ki_two_s7  <= pll_ki_two_rst;
+      pll_ki_flip_s7 <= pll_ki_minus_rst;
+      pll_ki_exp_s7  <= KI_ACQ_EXP_RST;
     end else begin
-      {pll_kp_flip_s7, pll_kp_two_s7, pll_kp_one_s7} <= gain_digits(pll_kp_mant_pick);
-      pll_kp_exp_s7 <= pll_kp_exp_pick;
-      {pll_ki_flip_s7, pll_ki_two_s7, pll_ki_one_s7} <= gain_digits(pll_ki_mant_pick);
-      pll_ki_exp_s7 <= pll_ki_exp_pick;
+      pll_kp_one_s7  <= pll_kp_one_pick;
+      pll_kp_two_s7  <= pll_kp_two_pick;
+      pll_kp_flip_s7 <= pll_kp_minus_pick;
+      pll_kp_exp_s7  <= pll_kp_exp_pick;
+      pll_ki_one_s7  <= pll_ki_one_pick;
+      pll_ki_two_s7  <= pll_ki_two_pick;
+      pll_ki_flip_s7 <= pll_ki_minus_pick;
+      pll_ki_exp_s7  <= pll_ki_exp_pick;
     end
   end
 
@@ -297,28 +338,18 @@ module lcr_pll_loop (
   // The digits are formed from delta_next and kept beside delta, so the recoding sits at
   // the end of the step and not between the delta register and the product. Each branch
   // reads its own copy, which halves the load on the recurrence.
-  wire [LCR_DQ_W:0] pll_dq_bits;
-  reg [DQ_DIGITS-1:0] pll_dq_one;
-  reg [DQ_DIGITS-1:0] pll_dq_two;
-  reg [DQ_DIGITS-1:0] pll_dq_flip;
-  reg [DQ_DIGITS-1:0] pll_dq_one_int;
-  reg [DQ_DIGITS-1:0] pll_dq_two_int;
-  reg [DQ_DIGITS-1:0] pll_dq_flip_int;
-  reg [DQ_DIGITS-1:0] pll_dq_one_next;
-  reg [DQ_DIGITS-1:0] pll_dq_two_next;
-  reg [DQ_DIGITS-1:0] pll_dq_flip_next;
-  integer step_digit;
-
-  always @(*) begin
-    for (step_digit = 0; step_digit < DQ_DIGITS; step_digit = step_digit + 1) begin
-      pll_dq_one_next[step_digit] = pll_loop_run &&
-          (pll_dq_bits[2*step_digit+1] ^ pll_dq_bits[2*step_digit]);
-      pll_dq_two_next[step_digit] = pll_loop_run && (pll_dq_bits[2*step_digit+2] ?
-          !pll_dq_bits[2*step_digit+1] && !pll_dq_bits[2*step_digit] :
-          pll_dq_bits[2*step_digit+1] && pll_dq_bits[2*step_digit]);
-      pll_dq_flip_next[step_digit] = pll_loop_run && !pll_dq_bits[2*step_digit+2];
-    end
-  end
+  wire [DQ_DIGITS-1:0] pll_dq_one_step;
+  wire [DQ_DIGITS-1:0] pll_dq_two_step;
+  wire [DQ_DIGITS-1:0] pll_dq_minus_step;
+  reg  [DQ_DIGITS-1:0] pll_dq_one;
+  reg  [DQ_DIGITS-1:0] pll_dq_two;
+  reg  [DQ_DIGITS-1:0] pll_dq_flip;
+  reg  [DQ_DIGITS-1:0] pll_dq_one_int;
+  reg  [DQ_DIGITS-1:0] pll_dq_two_int;
+  reg  [DQ_DIGITS-1:0] pll_dq_flip_int;
+  wire [DQ_DIGITS-1:0] pll_dq_one_next = {DQ_DIGITS{pll_loop_run}} & pll_dq_one_step;
+  wire [DQ_DIGITS-1:0] pll_dq_two_next = {DQ_DIGITS{pll_loop_run}} & pll_dq_two_step;
+  wire [DQ_DIGITS-1:0] pll_dq_flip_next = {DQ_DIGITS{pll_loop_run}} & ~pll_dq_minus_step;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -438,19 +469,25 @@ module lcr_pll_loop (
 
   // proportional step
   // TP 2^KP_E is kept modulo 2^61, because delta takes bits 29 to 60 of it.
-  wire [LCR_TP_W-1:0] pll_prop_sum =
-      pll_prop_pair[0+:LCR_TP_W] + pll_prop_pair[LCR_TP_W+:LCR_TP_W];
+  wire [LCR_TP_W-1:0] pll_prop_sum = pll_prop_pair[0+:LCR_TP_W] + pll_prop_pair[LCR_TP_W+:LCR_TP_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LCR_TP_W-1:0] pll_prop_shifted = pll_prop_sum << pll_kp_exp_s7;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [LCR_PHASE_W-1:0] pll_delta_next = pll_prop_shifted[LCR_TP_W-1:LCR_FILT_RND];
-  assign pll_dq_bits = {pll_delta_next[LCR_PHASE_W-1:LCR_DQ_SHIFT], 1'b0};
+
+  lcr_pll_digits #(
+      .DIGITS(DQ_DIGITS)
+  ) u_dq_digits (
+      .pll_value      (pll_delta_next[LCR_PHASE_W-1:LCR_DQ_SHIFT]),
+      .pll_digit_one  (pll_dq_one_step),
+      .pll_digit_two  (pll_dq_two_step),
+      .pll_digit_minus(pll_dq_minus_step)
+  );
 
   // integrator step
   // dv is bits 29 to 76 of TI 2^KI_E, with the rounding bit already in TI.
-  wire [LCR_TP_W-1:0] pll_int_sum =
-      pll_int_pair[0+:LCR_TP_W] + pll_int_pair[LCR_TP_W+:LCR_TP_W];
+  wire [LCR_TP_W-1:0] pll_int_sum = pll_int_pair[0+:LCR_TP_W] + pll_int_pair[LCR_TP_W+:LCR_TP_W];
   wire [TREE_W-1:0] pll_int_wide = {{(TREE_W - LCR_TP_W) {pll_int_sum[LCR_TP_W-1]}}, pll_int_sum};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TREE_W-1:0] pll_int_shifted = pll_int_wide << pll_ki_exp_s7;

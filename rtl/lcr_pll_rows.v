@@ -1,8 +1,8 @@
 // Radix-4 rows of a signed multiplicand, one row for each digit. A digit picks 0, once or
-// twice the multiplicand, never both, and may flip it, and lcr_pll_branch adds the one
+// twice the multiplicand, never both, and may flip it, and the caller adds the one
 // that completes the flip at the digit's place. Every row comes out with its sign bit
 // inverted, so it reads as a non-negative number 2^SCALE_W above its value, and the
-// branch takes those offsets back with one constant instead of extending each row's sign.
+// caller takes those offsets back with one constant instead of extending each row's sign.
 
 module lcr_pll_rows (
     pll_scale,

@@ -21,7 +21,7 @@ UNIT_FILES = {
     "nco_rot": ["rtl/lcr_nco_rot.v", "rtl/lcr_lane_phase.v", "rtl/lcr_rotator.v"],
     "pll": ["rtl/lcr_pll.v", "rtl/lcr_pll_error.v", "rtl/lcr_pll_det.v", "rtl/lcr_pll_filter.v",
             "rtl/lcr_pll_comp.v", "rtl/lcr_pll_loop.v", "rtl/lcr_pll_branch.v",
-            "rtl/lcr_pll_rows.v", "rtl/lcr_carry_save.v", "rtl/lcr_pll_seq.v"],
+            "rtl/lcr_pll_digits.v", "rtl/lcr_pll_rows.v", "rtl/lcr_carry_save.v", "rtl/lcr_pll_seq.v"],
     "decide": ["rtl/lcr_decide.v", "rtl/lcr_lockdet.v", "rtl/lcr_lock_compare.v",
                "rtl/lcr_obuf.v"],
     "csr": ["rtl/lcr_csr.v"],
