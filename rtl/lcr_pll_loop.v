@@ -226,20 +226,14 @@ module lcr_pll_loop (
 
   // edge 7 registers
   // The mantissas are kept as radix-4 digits, so that edge 8 picks the error product's
-  // rows straight from registers, as it does for D. The reset digits come from the same
-  // recoding of the reset mantissas.
+  // rows straight from registers, as it does for D. The digits load on every clock and no
+  // loop step follows reset within a clock, so they reset to zero.
   wire [GAIN_DIGITS-1:0] pll_kp_one_pick;
   wire [GAIN_DIGITS-1:0] pll_kp_two_pick;
   wire [GAIN_DIGITS-1:0] pll_kp_minus_pick;
   wire [GAIN_DIGITS-1:0] pll_ki_one_pick;
   wire [GAIN_DIGITS-1:0] pll_ki_two_pick;
   wire [GAIN_DIGITS-1:0] pll_ki_minus_pick;
-  wire [GAIN_DIGITS-1:0] pll_kp_one_rst;
-  wire [GAIN_DIGITS-1:0] pll_kp_two_rst;
-  wire [GAIN_DIGITS-1:0] pll_kp_minus_rst;
-  wire [GAIN_DIGITS-1:0] pll_ki_one_rst;
-  wire [GAIN_DIGITS-1:0] pll_ki_two_rst;
-  wire [GAIN_DIGITS-1:0] pll_ki_minus_rst;
 
   lcr_pll_digits #(
       .DIGITS(GAIN_DIGITS)
@@ -259,24 +253,6 @@ module lcr_pll_loop (
       .pll_digit_minus(pll_ki_minus_pick)
   );
 
-  lcr_pll_digits #(
-      .DIGITS(GAIN_DIGITS)
-  ) u_kp_reset_digits (
-      .pll_value      ({{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, KP_ACQ_MANT_RST}),
-      .pll_digit_one  (pll_kp_one_rst),
-      .pll_digit_two  (pll_kp_two_rst),
-      .pll_digit_minus(pll_kp_minus_rst)
-  );
-
-  lcr_pll_digits #(
-      .DIGITS(GAIN_DIGITS)
-  ) u_ki_reset_digits (
-      .pll_value      ({{(2 * GAIN_DIGITS - LCR_KMANT_W) {1'b0}}, KI_ACQ_MANT_RST}),
-      .pll_digit_one  (pll_ki_one_rst),
-      .pll_digit_two  (pll_ki_two_rst),
-      .pll_digit_minus(pll_ki_minus_rst)
-  );
-
   reg [GAIN_DIGITS-1:0] pll_kp_one_s7;
   reg [GAIN_DIGITS-1:0] pll_kp_two_s7;
   reg [GAIN_DIGITS-1:0] pll_kp_flip_s7;
@@ -288,13 +264,13 @@ module lcr_pll_loop (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pll_kp_one_s7  <= pll_kp_one_rst;
-      pll_kp_two_s7  <= pll_kp_two_rst;
-      pll_kp_flip_s7 <= pll_kp_minus_rst;
+      pll_kp_one_s7  <= {GAIN_DIGITS{1'b0}};
+      pll_kp_two_s7  <= {GAIN_DIGITS{1'b0}};
+      pll_kp_flip_s7 <= {GAIN_DIGITS{1'b0}};
       pll_kp_exp_s7  <= KP_ACQ_EXP_RST;
-      pll_ki_one_s7  <= pll_ki_one_rst;
-      pll_ki_two_s7  <= pll_ki_two_rst;
-      pll_ki_flip_s7 <= pll_ki_minus_rst;
+      pll_ki_one_s7  <= {GAIN_DIGITS{1'b0}};
+      pll_ki_two_s7  <= {GAIN_DIGITS{1'b0}};
+      pll_ki_flip_s7 <= {GAIN_DIGITS{1'b0}};
       pll_ki_exp_s7  <= KI_ACQ_EXP_RST;
     end else begin
       pll_kp_one_s7  <= pll_kp_one_pick;
