@@ -269,6 +269,12 @@ compensated error at edge 8, so only that one product of the newest step lies be
 the delta register and itself. The compensated error is not rounded or saturated on its
 own, because either would stand between the two products again.
 
+nu closes a recurrence of its own in the same clock. The RTL does not add dv_n to nu after
+the exponent shift. It folds nu, aligned to the scale of TI, into the carry-save reduction
+of TI's rows, and it decides the saturation of dv_n on TI against a mask of KI_E, so the
+step into nu holds one carry-propagate add (``doc/timing.rst``). nu and dv_n take exactly
+the values of the steps above.
+
 Gains in the registers are in phase LSB (2^-32 cycles) and integrator LSB (2^-48
 cycles per symbol) per error LSB (2^-8). From the loop design, ``Kp = K1 / (2 pi)`` and
 ``Ki = K1 K2 / (2 pi)`` in cycles per unit error, with ``K1`` already divided by the

@@ -281,6 +281,17 @@ are release steps outside CI.
      - Each listed run carries its first FAIL line, and any other end, a pass included,
        fails the run.
      - ``make test-top`` and ``make chain-test`` (the listed runs)
+   * - 33
+     - Full-size synthesis aimed 1.0 ns inside the period, after a change in lcr_agc
+       alone: the path from the digits of the older part of D to nu missed the aim by
+       0.012 ns. TI's add, the exponent shift and the add of nu and dv lay in series, and
+       the path from the lane sensitivities to HI held a product of its own after the
+       lane sum, both within the run-to-run spread of the aim.
+     - medium
+     - nu is folded at the scale of TI into a carry-save reduction written out in the
+       RTL, dv saturates on TI against a mask of KI_E, and HP and HI are written out as
+       rows of the gain products' digits. The values are the same in every bit.
+     - ``make synth``, ``make test-pll-unit`` (loop filter corners at every exponent)
 
 looper-FE
 ---------

@@ -24,28 +24,25 @@ estimated. Layout figures, which are real, are in the last section.
 ==========================================  ==============================================
 figure                                      value
 ==========================================  ==============================================
-cells                                       330,458
-registers                                   14,477
-area                                        3.72 mm^2
-setup slack beyond the 1.0 ns margin        -0.010 ns, so the margin is missed and the
-                                            latest path has about 0.99 ns
-latest path                                 lcr_pll's loop filter, from the digits of the
-                                            older part of D (``u_comp.pll_part_one_s7``)
-                                            to ``pll_nu``, -0.012 ns
-loop recurrence                             ``pll_dq_one`` to ``pll_nu``, not among the
-                                            latest paths, so above +0.210 ns beyond the
-                                            margin (at least 1.21 ns)
-detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above +0.210 ns
-                                            beyond the margin (at least 1.21 ns)
+cells                                       328,937
+registers                                   14,511
+area                                        3.70 mm^2
+setup slack beyond the 1.0 ns margin        +0.090 ns
+latest path                                 lcr_pll's compensation at edge 7, from the
+                                            lane sensitivities (``pll_sens_s6``) to HI
+                                            (``u_comp.pll_int_scale_s7``), +0.087 ns
+loop recurrence                             not among the latest paths, so above +0.161 ns
+                                            beyond the margin (at least 1.16 ns)
+detector path (rotator to ``pll_eps_s6``)   not among the latest paths, so above +0.161 ns
+                                            beyond the margin (at least 1.16 ns)
 ==========================================  ==============================================
 
-The clock of 96 MHz is met, but the 1.0 ns held back is not, by 0.010 ns. The margin
-stays the target. The design is synthesized flat, so a change in any unit moves the cells
-of every other, and the slack of the loop filter at this margin varies by about 0.1 ns
-from one synthesis to the next. Runs of the same loop RTL have put its latest path
-between -0.012 ns and +0.109 ns beyond the margin. ``make synth SYNTH_THREADS=2`` gives
-the same figures as the default of 8 threads. The estimate reports only its latest paths,
-so the recurrence and the detector path are bounded rather than measured.
+The clock is met with the 1.0 ns held back. The design is synthesized flat, and
+synthesis spends the slack of a path on area, so a path at this aim ends a little inside
+it whatever its quickest form, and the figure moves by 0.1 to 0.25 ns between runs of
+nearby RTL. The four latest paths of the estimate all run from the lane sensitivities to
+HP and HI, between +0.087 and +0.161 ns. The estimate reports only its latest paths, so
+the recurrence and the detector path are bounded rather than measured.
 
 Cells by unit, with each gate counted in the unit whose registers it feeds:
 
@@ -53,16 +50,16 @@ Cells by unit, with each gate counted in the unit whose registers it feeds:
 unit               cells
 =================  =======
 lcr_ingress          2,063
-lcr_agc             43,754
-lcr_doppler          4,681
-lcr_nco_rot         87,429
-lcr_fll             72,130
-lcr_pll             86,016
-lcr_pll_det         48,380  (within lcr_pll, 32 lanes)
-lcr_pll_loop        31,247  (within lcr_pll)
-lcr_decide          27,314
-lcr_csr              4,195
-top glue             2,876
+lcr_agc             44,380
+lcr_doppler          4,653
+lcr_nco_rot         87,240
+lcr_fll             71,085
+lcr_pll             85,319
+lcr_pll_det         48,519  (within lcr_pll, 32 lanes)
+lcr_pll_loop        33,318  (within lcr_pll)
+lcr_decide          27,163
+lcr_csr              4,213
+top glue             2,821
 =================  =======
 
 lcr_decide takes no squares of its own, because lcr_pll forms the lane products that the
@@ -77,14 +74,29 @@ the table address rather than negating I, and takes the case that needs one more
 from a second column of the tanh table. Its rounding bias now sits in the product's
 adder tree, and b and c come from the linear detector's I Q sum.
 
-The loop filter step at edge 8 feeds the next step through delta, so it must close in
-one clock. The gains are multiplied into HP and HI at edge 7 from configuration products
-prepared ahead, so edge 8 holds one product of the newest step. The part of D without
-the newest step is recoded into radix-4 digits at edge 7, and the newest step is recoded
-from ``delta_next`` into digit registers that load with delta, so both enter the filter
-sums as rows picked by registers. TP and TI are each one 61-bit adder tree, and the
-exponent shift comes after the sum. Shifting HP and HI at edge 7 instead made the trees
-92 bits wide, closed about 0.4 ns later and took 12,000 more cells.
+The loop filter step at edge 8 feeds the next step through delta and nu, so both must
+close in one clock. The gains are multiplied into HP and HI at edge 7 from configuration
+products prepared ahead, so edge 8 holds one product of the newest step. The part of D
+without the newest step and the gain mantissas are recoded into radix-4 digits at edge 7,
+and the newest step is recoded from ``delta_next`` into digit registers that load with
+delta, so every product enters the filter sums as rows picked by registers. Each branch
+reduces its 33 rows with levels of 3:2 counters written out in the RTL
+(``lcr_carry_save``). The sign bit of every row is inverted and one constant row takes the
+offsets back, so no row is sign-extended. The reduction runs modulo 2^77, which holds TP
+and TI sign-extended, and a 61-bit add ends each branch before its exponent shift. Each
+branch reads its own copy of the newest step's digits, which halves the load on the
+recurrence. Shifting HP and HI at edge 7 instead of the sums made the trees 92 bits wide,
+closed about 0.4 ns later and took 12,000 more cells.
+
+The integrator does not add dv to nu after the shift. nu joins the reduction of TI at the
+scale of TI, as a sixth row placed at 2^(31 - KI_E) beside TI's five rows taken four
+times over. That sum times 2^KI_E is ``4 TI 2^KI_E + nu 2^31``, and the rounding bit is
+among the rows, so its bits 31 - KI_E to 78 - KI_E are ``rnd(TI 2^KI_E, 29) + nu`` modulo
+2^48. For a KI_E of 30 or 31 the low bits of nu pass below the rows' two zero bits
+untouched. The path into ``pll_nu`` thus holds one 79-bit add and one shift, rather than
+TI's add, the shift and a 48-bit add in series. dv still comes from TI, and its
+saturation is decided on TI against a mask of the bits at or above 2^(76 - KI_E), so it
+waits for no shift. The plain step is picked last among the values nu can take.
 
 HP and HI are written out in the RTL as rows, one for each radix-4 digit of the prepared
 gain product, and synthesis adds those rows straight after the lane sum of S. Left to
@@ -211,16 +223,16 @@ lcr_doppler                 6,551       103,729  47 %         +0.121 ns   +0.567
 lcr_nco_rot                24,423       266,394  38 %         +0.162 ns   +0.608 ns   +0.768 ns   +0.162 ns   0.203 ns
 lcr_fll                    23,239       261,219  38 %         +0.162 ns   +0.573 ns   +0.782 ns   +0.180 ns   0.210 ns
 lcr_pll: lcr_pll_error     13,389       147,933  39 %         +0.106 ns   +0.505 ns   +0.764 ns   +0.157 ns   0.197 ns
-lcr_pll: lcr_pll_filter    33,029       367,973  41 %         +0.057 ns   +0.500 ns   +0.778 ns   +0.164 ns   0.220 ns
+lcr_pll: lcr_pll_filter    32,604       369,572  38 %         +0.145 ns   +0.558 ns   +0.775 ns   +0.160 ns   0.213 ns
 lcr_decide                 11,948       149,254  41 %         +0.150 ns   +0.529 ns   +0.783 ns   +0.172 ns   0.181 ns
 lcr_csr                     6,862       100,795  50 %         +0.106 ns   +0.592 ns   +0.758 ns   +0.181 ns   0.154 ns
 =========================  ======  ============  ===========  ==========  ==========  ==========  ==========  ========
 
 Every run meets timing at both corners and stays under 40,000 cells. The two halves of
-lcr_pll take 46,418 cells together, against 44,065 for the earlier RTL of lcr_pll as one
-run. The lowest fast-corner clock figure is 0.154 ns, in lcr_csr, so the 0.14 ns
-taken by the port budgets holds for every run. The tightest setup slack is in lcr_pll_filter, whose loop recurrence stays short of
-the repair aim.
+lcr_pll take 45,993 cells together, against 44,065 for the earlier RTL of lcr_pll as one
+run. The lowest fast-corner clock figure is 0.154 ns, in lcr_csr, so the 0.14 ns taken by
+the port budgets holds for every run. The tightest setup slack is in lcr_ingress, +0.079
+ns, short of the repair aim of 0.1 ns.
 
 The driver's latency in the minimum input delay was measured on its own, with the same
 target and the earlier repair aim of 0.05 ns. It took 1 % to 2 % of the cells out of the

@@ -348,7 +348,7 @@ Release 1.0 was checked on one build with these runs, each of which passed:
 =========================  ===================================================================
 run                        what it showed
 =========================  ===================================================================
-``bash .ci/run``           lint, the model self-checks, the unit testbenches, 42 top-level runs
+``bash .ci/run``           lint, the model self-checks, the unit testbenches, 46 top-level runs
                            and the 20-seed acquisition sweep, elaboration, coverage, the three
                            proofs and the 30 mutants, on a clean clone with an empty HOME
 ``make synth``             96 MHz met at 32 lanes with 1.0 ns held back

@@ -18,9 +18,9 @@ whose loop delay is compensated, and sends out differentially decoded hard bits 
 4-bit soft values 8 clocks later.
 
 This is release 1.0. Every unit is laid out at 8 lanes and proved equal to its RTL, the
-full-size block meets 96 MHz but falls 0.010 ns short of the 1.0 ns held back in
-synthesis, and the figures below come from this build. What is short of a target or not
-run is in the known issues at the end.
+full-size block meets 96 MHz with 1.0 ns held back in synthesis, and the figures below
+come from this build. What is short of a target or not run is in the known issues at the
+end.
 
 ```
             +-----------+   +---------+   +-------------+   +----------+   +------------+
@@ -81,9 +81,9 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | 4 pull-in, PLL alone, BLT 0.001 | within 2x of (8) | 5 MHz: 12.67 us against 14.36 us (0.88); 10 MHz: 69.66 us against 57.45 us (1.21) | `make sim TEST=pullin DF_MHZ=5` and `DF_MHZ=10` (BLT 0.001, 10 dB, seeds 21 and 22) |
 | 4 pull-in, serial loop of the reference | reported | 0.81 and 0.80 of (8) | `build/lcr_ref --pll-only --blt 0.001 --df 5e6 --esn0 10 --report pullin --model serial` |
 | 8 lanes, pull-in and tracking | reported | 2.5 MHz: 204.8 us against 229.8 us (0.89); -0.39 dB at BLT 0.001, 10 dB | `make sim TEST=pullin DF_MHZ=2.5 BLT=0.001 ESN0_DB=10 SEED=5 LANES=8`, `make sim TEST=variance BLT=0.001 ESN0_DB=10 NSYM=1048576 SEED=1 LANES=8` |
-| clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | missed by 0.010 ns: 96 MHz met, but -0.010 ns beyond the 1.0 ns held back (synthesis layout estimate), the latest path from the older part of D (`pll_part_one_s7`) to `pll_nu` at -0.012 ns, the loop recurrence and the detector path above +0.210 ns; 330,458 cells, 3.72 mm^2 (known issues) | `make synth` |
-| layout, 8-lane units | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, each run under 40,000 cells | all 9 runs (8 units, lcr_pll in two halves) routed with no DRC violation and no negative slack; worst setup +0.057 ns (lcr_pll_filter, slow), worst hold +0.157 ns (lcr_pll_error, fast); largest run 33,029 cells (lcr_pll_filter) | `make -j4 pnr` |
-| equivalence, 8-lane units | every routed netlist proved equal to its RTL | every run proved from RTL to routed netlist, 32 proofs, all by the equivalence checker, every part built with its instance's parameters, the longest 179 s of 1,200 (lcr_nco_rot) | `make -j4 pnr` |
+| clock, full size | 96 MHz, IHP SG13G2 slow corner, 1.0 ns of margin | met with 1.0 ns held back and +0.090 ns beyond it (synthesis layout estimate); the latest path from the lane sensitivities to HI (`pll_int_scale_s7`) at +0.087 ns, the loop recurrence and the detector path above +0.161 ns; 328,937 cells, 3.70 mm^2 | `make synth` |
+| layout, 8-lane units | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, each run under 40,000 cells | all 9 runs (8 units, lcr_pll in two halves) routed with no DRC violation and no negative slack; worst setup +0.079 ns (lcr_ingress, slow), worst hold +0.157 ns (lcr_pll_error, fast); largest run 32,604 cells (lcr_pll_filter) | `make -j4 pnr` |
+| equivalence, 8-lane units | every routed netlist proved equal to its RTL | every run proved from RTL to routed netlist, 31 proofs, all by the equivalence checker, every part built with its instance's parameters, the longest 316 s of 1,200 (lcr_nco_rot) | `make -j4 pnr` |
 | netlist simulation | one top-level test on the layout-size netlist; control outputs known after reset from unknown values | smoke test at 8 lanes passes from random and from unknown register values, control outputs known from the first clock after reset, first beat equal to the model | `make gls` |
 | coverage | 90 % of lines and branches, the test plan's cover points | 98.8 % lines, 97.5 % branches, 51 of 51 cover points | `make coverage` |
 | formal | queue, commit handshake, output buffer | 3 of 3 proofs pass by k-induction, so at any depth: register block (depth 12), output buffer (6), Doppler queue (1) | `make formal` |
@@ -264,16 +264,13 @@ known, with its reason. None of them corrupts data or hangs a block.
 - Since lock can rise only 2^LOCK_SH + 1 blocks after a clear, ACQ_TIMEOUT must be set
   above that plus the pull-in, and a commit that raises LOCK_SH needs a larger timeout
   with it (`doc/interface.rst`).
-- `make synth` misses the 1.0 ns margin by 0.010 ns. The latest path runs in the loop
-  filter of lcr_pll, from the digits of the older part of D (`pll_part_one_s7`) to
-  `pll_nu`, and ends 0.012 ns short of the margin, so it keeps about 0.99 ns at 96 MHz.
-  The design is synthesized flat, so a change in any unit moves the cells of every other,
-  and the slack of this loop at the margin varies by about 0.1 ns from one synthesis to
-  the next (`doc/timing.rst`). The loop filter is left as laid out and proved rather than
-  reworked for that spread. The loop recurrence and the detector path are bounded (above
-  +0.210 ns) rather than measured, because the synthesis estimate reports only its latest
-  paths. The design has 330,458 cells, about twice the early estimate of 140,000 to
-  160,000, mostly in the rotators (87,000), the loop (86,000) and the FLL (72,000).
+- The design has 328,937 cells in `make synth`, about twice the early estimate of 140,000
+  to 160,000, mostly in the rotators (87,000), the loop (85,000) and the FLL (71,000). The
+  synthesis estimate reports only its latest paths, so the loop recurrence and the
+  detector path are bounded (above +0.161 ns beyond the margin) rather than measured.
+- The lcr_pll unit testbench draws FREQ_CLAMP below 2^31 only, so clamp values whose
+  limits wrap are not driven, and no test reaches a dv that only the rounding bit lifts
+  onto 2^47, which needs TI 2^KI_E within 2^28 below 2^76 (`doc/verification.rst`).
 - The full-size netlist of `make synth`, with its register copies, has not been proved
   equivalent to the RTL and has not been laid out. Layout runs unit by unit at 8 lanes,
   with lcr_pll in two parts (`doc/timing.rst`), because the block is too large for one
