@@ -301,7 +301,7 @@ points in ``dv/coverage/lcr_cover.sv`` are the sequencer states and transitions,
 holdover from and back to each state, gears and detectors, output-buffer levels, drops,
 missing beats, Doppler segments on time and late, a refused push, the hand-off, the
 clamp, fades, lock changes and slips in both directions. The run fails under 90 % or on
-a missed cover point. The last run measured 98.8 % of lines, 97.5 % of branches and 51 of
+a missed cover point. The last run measured 98.8 % of lines, 97.3 % of branches and 51 of
 51 cover points.
 
 Mutants

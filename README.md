@@ -85,7 +85,7 @@ the statistical bounds stated in `dv/tb/tb.mk`.
 | layout, 8-lane units | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, each run under 40,000 cells | all 9 runs (8 units, lcr_pll in two halves) routed with no DRC violation and no negative slack; worst setup +0.079 ns (lcr_ingress, slow), worst hold +0.157 ns (lcr_pll_error, fast); largest run 32,604 cells (lcr_pll_filter) | `make -j4 pnr` |
 | equivalence, 8-lane units | every routed netlist proved equal to its RTL | every run proved from RTL to routed netlist, 31 proofs, all by the equivalence checker, every part built with its instance's parameters, the longest 316 s of 1,200 (lcr_nco_rot) | `make -j4 pnr` |
 | netlist simulation | one top-level test on the layout-size netlist; control outputs known after reset from unknown values | smoke test at 8 lanes passes from random and from unknown register values, control outputs known from the first clock after reset, first beat equal to the model | `make gls` |
-| coverage | 90 % of lines and branches, the test plan's cover points | 98.8 % lines, 97.5 % branches, 51 of 51 cover points | `make coverage` |
+| coverage | 90 % of lines and branches, the test plan's cover points | 98.8 % lines, 97.3 % branches, 51 of 51 cover points | `make coverage` |
 | formal | queue, commit handshake, output buffer | 3 of 3 proofs pass by k-induction, so at any depth: register block (depth 12), output buffer (6), Doppler queue (1) | `make formal` |
 | mutants | 30 one-line faults, at most two waived | 25 caught by a test, 4 proved equal by eqy, 1 waived | `make mutants` |
 
